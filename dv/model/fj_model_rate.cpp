@@ -140,14 +140,14 @@ RateResult allot_frame(const std::vector<RateBlock>& blocks, int64_t budget, int
 
   // cost per slope bin, highest bin first
   std::map<int, int64_t, std::greater<int>> bins;
-  for (const RateGroup& group : result.groups) bins[group.slope] += group.cost;
+  for (const RateGroup& group : result.groups) bins[slope_bin(group.slope)] += group.cost;
 
   // the cut bin is the first, from the top, whose groups do not all fit on top of the bins above it
   int64_t above = 0;
-  for (const auto& [slope, cost] : bins) {
+  for (const auto& [bin, cost] : bins) {
     if (above + cost > result.allotment) {
       result.cut = true;
-      result.cut_slope = slope;
+      result.cut_bin = bin;
       break;
     }
     above += cost;
@@ -156,7 +156,7 @@ RateResult allot_frame(const std::vector<RateBlock>& blocks, int64_t budget, int
   // groups above the cut bin are kept whole; they form a prefix of every block
   int64_t used = 0;
   for (const RateGroup& group : result.groups) {
-    if (group.slope > result.cut_slope) {
+    if (slope_bin(group.slope) > result.cut_bin) {
       result.kept[static_cast<size_t>(group.block)] = std::max(result.kept[static_cast<size_t>(group.block)], group.end_pass);
       used += group.cost;
     }
@@ -164,7 +164,7 @@ RateResult allot_frame(const std::vector<RateBlock>& blocks, int64_t budget, int
 
   // the cut bin in geometric block order while the allotment lasts
   for (const RateGroup& group : result.groups) {
-    if (group.slope != result.cut_slope) continue;
+    if (slope_bin(group.slope) != result.cut_bin) continue;
     if (used + group.cost > result.allotment) break;
     if (result.kept[static_cast<size_t>(group.block)] != group.first_pass) break;
     result.kept[static_cast<size_t>(group.block)] = group.end_pass;

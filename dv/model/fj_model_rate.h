@@ -10,6 +10,11 @@ namespace fj::model {
 // stuffing leaves seven bits in a byte.
 constexpr int64_t kUnitsPerByte = 7;
 constexpr int kLowestSlope = -32768;
+// Slope bins of the histogram, 32 log2-domain steps wide
+constexpr int kSlopeBinShift = 5;
+constexpr int kSlopeBins = 65536 >> kSlopeBinShift;
+
+inline int slope_bin(int slope) { return (slope - kLowestSlope) >> kSlopeBinShift; }
 
 // L(x) of the log2 domain, 8 fractional bits, for x of at least 1
 int log2_domain(uint64_t x);
@@ -43,7 +48,7 @@ struct RateResult {
   int64_t full_cost = 0;     // units of every coded pass
   bool trimmed = false;
   bool cut = false;
-  int cut_slope = 0;
+  int cut_bin = 0;
   int64_t used = 0;          // units of the kept passes
   std::vector<int> kept;     // passes kept per block
   std::vector<RateGroup> groups;

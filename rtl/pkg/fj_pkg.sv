@@ -358,6 +358,50 @@ package fj_pkg;
     addr_t                           record_addr;
   } block_ready_t;
 
+  // Rate decision of one frame, rate to t2, ahead of the frame's block keeps
+  typedef struct packed {
+    channel_t              channel;
+    context_t              context_id;
+    logic [TileIndexW-1:0] tile_count;
+    addr_t                 coded_base;
+    status_e               status;
+    logic                  coder_overflow;
+    logic                  clip;
+  } frame_decision_t;
+
+  // Passes kept of one block, rate to t2, in frame order
+  typedef struct packed {
+    channel_t               channel;
+    context_t               context_id;
+    logic [TileIndexW-1:0]  tile_index;
+    logic [BlockIndexW-1:0] block_index;
+    logic [PassW-1:0]       kept;
+    logic                   tile_last;
+  } block_keep_t;
+
+  // Codestream pieces, t2 to out
+  typedef enum logic [2:0] {
+    CHUNK_FRAME_START = 3'd0,
+    CHUNK_TILE_START  = 3'd1,
+    CHUNK_DATA        = 3'd2,
+    CHUNK_TILE_END    = 3'd3,
+    CHUNK_FRAME_END   = 3'd4
+  } chunk_kind_e;
+
+  localparam int unsigned ChunkCountW = $clog2(BeatBytes) + 1;
+
+  typedef struct packed {
+    chunk_kind_e                chunk;
+    channel_t                   channel;
+    context_t                   context_id;
+    logic [TileIndexW-1:0]      tile_index;
+    status_e                    status;
+    logic                       coder_overflow;
+    logic                       clip;
+    logic [BeatBytes-1:0][7:0]  data;
+    logic [ChunkCountW-1:0]     count;
+  } out_chunk_t;
+
   // Frame completion entry
   typedef struct packed {
     channel_t    channel;
