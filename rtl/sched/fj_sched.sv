@@ -87,6 +87,9 @@ module fj_sched
   logic         [     NumChannels-1:0][     WeightW-1:0] weight;
   logic         [     NumChannels-1:0][        CapW-1:0] common_cap;
   logic         [     NumChannels-1:0][      RecipW-1:0] recip;
+  logic         [      WeightSumW-1:0]                   weight_total;
+  logic         [      WeightSumW-1:0]                   weight_sum_q;
+  logic         [          RecipW-1:0]                   sum_recip_q;
   ring_cfg_t    [     NumChannels-1:0]                   ring;
 
   // Frame-context read session
@@ -397,11 +400,29 @@ module fj_sched
       .entry_busy  (entry_busy)
   );
 
+  // Weight sum of every channel for the system virtual time of dispatch.
+  // Weights change only at frame start, so two register stages are harmless.
+  always_comb begin
+    weight_total = '0;
+    for (int c = 0; c < NumChannels; c++) weight_total = weight_total + WeightSumW'(weight[c]);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      weight_sum_q <= '0;
+      sum_recip_q  <= '0;
+    end else begin
+      weight_sum_q <= weight_total;
+      sum_recip_q  <= weight_sum_recip(weight_sum_q);
+    end
+  end
+
   fj_sched_dispatch u_dispatch (
       .clk         (clk),
       .rst_n       (rst_n),
       .common_cap  (common_cap),
       .recip       (recip),
+      .sum_recip   (sum_recip_q),
       .slot_request(slot_request),
       .grant_valid (slot_grant.valid),
       .grant_ready (slot_grant.ready),

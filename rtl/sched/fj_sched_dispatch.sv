@@ -2,12 +2,13 @@
 // reserved slots first and common slots under the channel's cap; a ready
 // block's jobs go to the job table RAM and the slot waits for a coder. Each
 // cycle the oldest ready slot of every channel is found through an age
-// matrix, its charge (work times 32768 / weight) is computed, and the
-// eligible channel with the smallest virtual time gets the lowest idle
-// coder. A channel that has just won sits out the three cycles its next
-// candidate needs to come through, so we make one decision per cycle but a
-// channel wins at most every fourth. A job's done brings the slot's next job
-// in, or frees the slot after its last job.
+// matrix and its charge (work times 32768 / weight) and virtual finish time
+// are computed. Dispatch is WF2Q+: among the channels whose virtual start is
+// not ahead of the system virtual time, the smallest finish wins the lowest
+// idle coder. A winner sits out the cycles its next candidate needs to come
+// through, so we make one decision per cycle but a channel wins at most every
+// sixth. A job's done brings the slot's next job in, or frees the slot after
+// its last job.
 module fj_sched_dispatch
   import fj_pkg::*;
   import fj_sched_pkg::*;
@@ -18,6 +19,8 @@ module fj_sched_dispatch
     // Channel settings
     input logic [NumChannels-1:0][  CapW-1:0] common_cap,
     input logic [NumChannels-1:0][RecipW-1:0] recip,
+    // Reciprocal of the sum of all channel weights
+    input logic [     RecipW-1:0]             sum_recip,
 
     // Slot grants
     input  logic        [NumChannels-1:0] slot_request,
@@ -48,7 +51,7 @@ module fj_sched_dispatch
 );
 
   localparam int unsigned SlotIndexW = SlotW;
-  localparam int unsigned MaskW = 2;
+  localparam int unsigned MaskW = 3;
   localparam int unsigned JobSelW = JobTableAddrW - SlotW;
 
   // Slot state
@@ -109,18 +112,37 @@ module fj_sched_dispatch
   logic         [   SlotIndexW-1:0]                   next2_slot_q;
   logic                                               close_valid_q;
   block_done_t                                        close_q;
+  logic                                               done_slot_error;
+  channel_t                                           done_slot_owner;
+  logic         [     NumSlots-1:0]                   intake_onehot;
 
-  // Dispatch pipeline
+  // Dispatch pipeline: candidate (1), charge (2), finish time (3), order (4)
   logic         [     NumSlots-1:0]                   slot_ready;
   logic         [     NumSlots-1:0]                   slot_oldest;
   logic         [  NumChannels-1:0]                   cand_valid_q;
   logic         [  NumChannels-1:0][  SlotIndexW-1:0] cand_slot_q;
   logic         [  NumChannels-1:0][       WorkW-1:0] cand_work_q;
+  logic         [  NumChannels-1:0]                   charge_valid_q;
+  logic         [  NumChannels-1:0][  SlotIndexW-1:0] charge_slot_q;
+  logic         [  NumChannels-1:0][       WorkW-1:0] charge_work_q;
+  vtime_t       [  NumChannels-1:0]                   charge_q;
+  logic         [  NumChannels-1:0]                   finish_valid_q;
+  logic         [  NumChannels-1:0][  SlotIndexW-1:0] finish_slot_q;
+  logic         [  NumChannels-1:0][       WorkW-1:0] finish_work_q;
+  vtime_t       [  NumChannels-1:0]                   finish_charge_q;
+  vtime_t       [  NumChannels-1:0]                   finish_q;
   logic         [  NumChannels-1:0]                   backlog_q;
-  logic         [  NumChannels-1:0]                   steady_q;
-  vtime_t       [  NumChannels-1:0]                   cost_q;
-  logic         [  NumChannels-1:0][ NumChannels-1:0] beats_q;
+  logic         [  NumChannels-1:0][  SlotIndexW-1:0] order_slot_q;
+  logic         [  NumChannels-1:0][       WorkW-1:0] order_work_q;
+  vtime_t       [  NumChannels-1:0]                   order_charge_q;
+  logic         [  NumChannels-1:0][ NumChannels-1:0] start_beats_q;
+  logic         [  NumChannels-1:0][ NumChannels-1:0] finish_beats_q;
+  logic         [  NumChannels-1:0]                   started_q;
+  logic         [  NumChannels-1:0]                   eligible_q;
   logic         [  NumChannels-1:0][       MaskW-1:0] mask_q;
+  logic         [  NumChannels-1:0]                   waiting;
+  logic         [  NumChannels-1:0]                   contender;
+  logic         [  NumChannels-1:0]                   earliest;
   logic         [  NumChannels-1:0]                   eligible;
   logic         [  NumChannels-1:0]                   winner;
   logic         [    NumCoders-1:0]                   coder_busy_q;
@@ -128,17 +150,36 @@ module fj_sched_dispatch
   logic                                               coder_found;
   logic         [       CoderW-1:0]                   coder_pick;
   vtime_t       [  NumChannels-1:0]                   vtime_q;
-  vtime_t                                             last_served_q;
   logic                                               issue_q;
   channel_t                                           issue_channel_q;
   logic         [   SlotIndexW-1:0]                   issue_slot_q;
   logic         [       CoderW-1:0]                   issue_coder_q;
-  vtime_t                                             issue_cost_q;
+  logic         [        WorkW-1:0]                   issue_work_q;
+  vtime_t                                             issue_charge_q;
   vtime_t                                             issue_vtime_q;
-  vtime_t                                             floor_vtime;
   logic         [    NumCoders-1:0]                   job_valid_q;
   job_t         [    NumCoders-1:0]                   job_q;
   job_t                                               issue_job;
+  // The job arrays of a header went to the job table
+  /* verilator lint_off UNUSEDSIGNAL */
+  block_ready_t                                       issue_header;
+  /* verilator lint_on UNUSEDSIGNAL */
+  channel_t                                           issue_owner;
+  logic         [         JobW-1:0]                   issue_index;
+  logic         [         JobW-1:0]                   issue_last;
+  logic         [       PlaneW-1:0]                   issue_top;
+  logic         [       PlaneW-1:0]                   issue_planes;
+  logic         [        WorkW-1:0]                   issue_work;
+
+  // System virtual time, advanced by the work served over the weight sum
+  vtime_t                                             system_q;
+  logic                                               advance_q;
+  vtime_t                                             advance_start_q;
+  vtime_t                                             advance_amount_q;
+  logic                                               catch_q;
+  vtime_t                                             catch_start_q;
+  vtime_t                                             catch_amount_q;
+  vtime_t                                             catch_sum_q;
 
   // -------------------------------------------------------------------------
   // Slot grants
@@ -288,13 +329,26 @@ module fj_sched_dispatch
     end
   end
 
+  // Slot arrays are read through loops over their entries, because the slot
+  // index can name more entries than there are slots
+  always_comb begin
+    done_slot_error = 1'b0;
+    done_slot_owner = '0;
+    for (int s = 0; s < NumSlots; s++) begin
+      if (done1_job_q.slot == SlotIndexW'(s)) begin
+        done_slot_error = error_q[s];
+        done_slot_owner = owner_q[s];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (table_read) next2_slot_q <= done1_job_q.slot;
     if (done1_q && done1_job_q.last_job) begin
       close_q.channel    <= done1_job_q.channel;
       close_q.context_id <= done1_job_q.context_id;
       close_q.tile_index <= done1_job_q.tile_index;
-      close_q.error      <= done1_error_q || error_q[done1_job_q.slot];
+      close_q.error      <= done1_error_q || done_slot_error;
     end
   end
 
@@ -317,56 +371,64 @@ module fj_sched_dispatch
         count = common_count_q[c];
         if (grant_pick && grant_channel == channel_t'(c) && grant_slot >= SlotIndexW'(NumReservedSlots))
           count = count + 1'b1;
-        if (done1_q && done1_job_q.last_job && owner_q[done1_job_q.slot] == channel_t'(c) &&
+        if (done1_q && done1_job_q.last_job && done_slot_owner == channel_t'(c) &&
             done1_job_q.slot >= SlotIndexW'(NumReservedSlots))
           count = count - 1'b1;
         common_count_q[c] <= count;
       end
 
-      // granted to read-back
-      if (grant_pick) begin
-        state_q[grant_slot] <= SLOT_FILLING;
-        owner_q[grant_slot] <= grant_channel;
-      end
-
-      // block ready, youngest of all
-      if (intake_finish) begin
-        state_q[intake_data_q.slot] <= SLOT_READY;
-        error_q[intake_data_q.slot] <= 1'b0;
-        for (int s = 0; s < NumSlots; s++) begin
-          older_q[intake_data_q.slot][s] <= 1'b0;
-          if (s != int'(intake_data_q.slot)) older_q[s][intake_data_q.slot] <= 1'b1;
+      for (int s = 0; s < NumSlots; s++) begin
+        // granted to read-back
+        if (grant_pick && grant_slot == SlotIndexW'(s)) begin
+          state_q[s] <= SLOT_FILLING;
+          owner_q[s] <= grant_channel;
         end
-      end
 
-      // job taken by a coder
-      if (issue_q) state_q[issue_slot_q] <= SLOT_CODING;
+        // block ready, youngest of all
+        if (intake_finish) begin
+          if (intake_data_q.slot == SlotIndexW'(s)) begin
+            state_q[s] <= SLOT_READY;
+            error_q[s] <= 1'b0;
+            older_q[s] <= '0;
+          end else begin
+            older_q[s] <= older_q[s] | intake_onehot;
+          end
+        end
 
-      // job done: the slot waits for its next job, whose table entry
-      // arrives in the next cycle
-      if (done1_q) begin
-        state_q[done1_job_q.slot] <= done1_job_q.last_job ? SLOT_FREE : SLOT_READY;
-        if (done1_error_q) error_q[done1_job_q.slot] <= 1'b1;
+        // job taken by a coder
+        if (issue_q && issue_slot_q == SlotIndexW'(s)) state_q[s] <= SLOT_CODING;
+
+        // job done: the slot waits for its next job, whose table entry
+        // arrives in the next cycle
+        if (done1_q && done1_job_q.slot == SlotIndexW'(s)) begin
+          state_q[s] <= done1_job_q.last_job ? SLOT_FREE : SLOT_READY;
+          if (done1_error_q) error_q[s] <= 1'b1;
+        end
       end
     end
   end
 
+  for (genvar s = 0; s < NumSlots; s++) begin : g_intake_onehot
+    assign intake_onehot[s] = intake_data_q.slot == SlotIndexW'(s);
+  end
+
   // Current job of each slot
   always_ff @(posedge clk) begin
-    if (intake_finish) begin
-      header_q[intake_data_q.slot] <= intake_data_q;
-      job_last_q[intake_data_q.slot] <= intake_data_q.job_count - 1'b1;
-      job_index_q[intake_data_q.slot] <= '0;
-      job_work_q[intake_data_q.slot] <= intake_data_q.job_work[0];
-      job_planes_q[intake_data_q.slot] <= intake_data_q.job_plane_count[0];
-      job_top_q[intake_data_q.slot] <= intake_data_q.num_planes == '0 ? '0 :
-          intake_data_q.num_planes - 1'b1;
-    end
-    if (next2_q) begin
-      job_index_q[next2_slot_q]  <= job_index_q[next2_slot_q] + 1'b1;
-      job_top_q[next2_slot_q]    <= job_top_q[next2_slot_q] - job_planes_q[next2_slot_q];
-      job_work_q[next2_slot_q]   <= table_read_data[JobEntryW-1:PlaneW];
-      job_planes_q[next2_slot_q] <= table_read_data[PlaneW-1:0];
+    for (int s = 0; s < NumSlots; s++) begin
+      if (intake_finish && intake_data_q.slot == SlotIndexW'(s)) begin
+        header_q[s] <= intake_data_q;
+        job_last_q[s] <= intake_data_q.job_count - 1'b1;
+        job_index_q[s] <= '0;
+        job_work_q[s] <= intake_data_q.job_work[0];
+        job_planes_q[s] <= intake_data_q.job_plane_count[0];
+        job_top_q[s] <= intake_data_q.num_planes == '0 ? '0 : intake_data_q.num_planes - 1'b1;
+      end
+      if (next2_q && next2_slot_q == SlotIndexW'(s)) begin
+        job_index_q[s]  <= job_index_q[s] + 1'b1;
+        job_top_q[s]    <= job_top_q[s] - job_planes_q[s];
+        job_work_q[s]   <= table_read_data[JobEntryW-1:PlaneW];
+        job_planes_q[s] <= table_read_data[PlaneW-1:0];
+      end
     end
   end
 
@@ -408,35 +470,76 @@ module fj_sched_dispatch
     end
   end
 
-  // Stage 1: charge of each candidate and the order of the virtual times
-  // A channel that has just become backlogged may have been raised in the
-  // cycle its order bits were taken, so it waits one more cycle
+  // A stage holds a channel's candidate only while the channel has stayed
+  // backlogged since the candidate was found, because an idle channel's
+  // virtual time may be raised under it
+  assign backlog_q = cand_valid_q;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      backlog_q <= '0;
-      steady_q  <= '0;
+      charge_valid_q <= '0;
+      finish_valid_q <= '0;
+      started_q      <= '0;
     end else begin
-      backlog_q <= cand_valid_q;
-      steady_q  <= backlog_q;
+      charge_valid_q <= cand_valid_q;
+      finish_valid_q <= charge_valid_q & cand_valid_q;
+      started_q      <= finish_valid_q & cand_valid_q;
+    end
+  end
+
+  // Stage 2: charge, the estimated work (at least one unit) times the
+  // reciprocal of the weight
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NumChannels; c++) begin
+      logic [WorkW-1:0] charged;
+      charged = cand_work_q[c] == '0 ? WorkW'(1) : cand_work_q[c];
+      charge_q[c]      <= VtimeW'((charged * recip[c]) >> DispatchCostShift);
+      charge_slot_q[c] <= cand_slot_q[c];
+      charge_work_q[c] <= charged;
+    end
+  end
+
+  // Stage 3: virtual finish time
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NumChannels; c++) begin
+      finish_q[c]        <= vtime_q[c] + charge_q[c];
+      finish_charge_q[c] <= charge_q[c];
+      finish_slot_q[c]   <= charge_slot_q[c];
+      finish_work_q[c]   <= charge_work_q[c];
+    end
+  end
+
+  // Stage 4: order of the start and finish times, and eligibility against
+  // the system virtual time
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < NumChannels; i++) begin
+      order_charge_q[i] <= finish_charge_q[i];
+      order_slot_q[i]   <= finish_slot_q[i];
+      order_work_q[i]   <= finish_work_q[i];
+      for (int j = 0; j < NumChannels; j++) begin
+        if (i == j) begin
+          start_beats_q[i][j]  <= 1'b1;
+          finish_beats_q[i][j] <= 1'b1;
+        end else if (i < j) begin
+          start_beats_q[i][j]  <= !vtime_before(vtime_q[j], vtime_q[i]);
+          finish_beats_q[i][j] <= !vtime_before(finish_q[j], finish_q[i]);
+        end else begin
+          start_beats_q[i][j]  <= vtime_before(vtime_q[i], vtime_q[j]);
+          finish_beats_q[i][j] <= vtime_before(finish_q[i], finish_q[j]);
+        end
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < NumChannels; c++) begin
-      logic [WorkW-1:0] charged;
-      charged = cand_work_q[c] < WorkW'(MinChargedWork) ? WorkW'(MinChargedWork) : cand_work_q[c];
-      cost_q[c] <= VtimeW'((charged * recip[c]) >> DispatchCostShift);
-    end
-    for (int i = 0; i < NumChannels; i++) begin
-      for (int j = 0; j < NumChannels; j++) begin
-        if (i == j) beats_q[i][j] <= 1'b1;
-        else if (i < j) beats_q[i][j] <= !vtime_before(vtime_q[j], vtime_q[i]);
-        else beats_q[i][j] <= vtime_before(vtime_q[i], vtime_q[j]);
-      end
+      eligible_q[c] <= !vtime_before(system_q, vtime_q[c]);
     end
   end
 
-  // Stage 2: decision
+  // Decision. The earliest start among the waiting channels is eligible,
+  // which stands for raising the system virtual time to it, so dispatch is
+  // work conserving even while the system virtual time lags.
   assign coder_idle = ~coder_busy_q & ~(issue_q ? NumCoders'(1) << issue_coder_q : '0);
 
   always_comb begin
@@ -450,9 +553,13 @@ module fj_sched_dispatch
     end
   end
 
+  assign waiting = started_q & cand_valid_q;
+
   for (genvar c = 0; c < NumChannels; c++) begin : g_winner
-    assign eligible[c] = backlog_q[c] && steady_q[c] && mask_q[c] == '0 && coder_found;
-    assign winner[c]   = eligible[c] && &(beats_q[c] | ~eligible);
+    assign contender[c] = waiting[c] && mask_q[c] == '0 && coder_found;
+    assign earliest[c]  = contender[c] && &(start_beats_q[c] | ~waiting);
+    assign eligible[c]  = contender[c] && (eligible_q[c] || earliest[c]);
+    assign winner[c]    = eligible[c] && &(finish_beats_q[c] | ~eligible);
   end
 
   always_ff @(posedge clk) begin
@@ -462,7 +569,7 @@ module fj_sched_dispatch
     end else begin
       issue_q <= winner != '0;
       for (int c = 0; c < NumChannels; c++) begin
-        if (winner[c]) mask_q[c] <= MaskW'(3);
+        if (winner[c]) mask_q[c] <= MaskW'(DispatchHold);
         else if (mask_q[c] != '0) mask_q[c] <= mask_q[c] - 1'b1;
       end
     end
@@ -472,43 +579,82 @@ module fj_sched_dispatch
     for (int c = NumChannels - 1; c >= 0; c--) begin
       if (winner[c]) begin
         issue_channel_q <= channel_t'(c);
-        issue_slot_q    <= cand_slot_q[c];
-        issue_cost_q    <= cost_q[c];
+        issue_slot_q    <= order_slot_q[c];
+        issue_work_q    <= order_work_q[c];
+        issue_charge_q  <= order_charge_q[c];
         issue_vtime_q   <= vtime_q[c];
       end
     end
     issue_coder_q <= coder_pick;
   end
 
-  // Stage 3: issue. Channels with nothing to dispatch are raised to the
-  // served time, so none of them can bank service while idle.
-  assign floor_vtime = issue_q ? issue_vtime_q : last_served_q;
-
+  // Issue. The served channel's start advances by its charge, and channels
+  // with nothing to dispatch are raised to the system virtual time, so none
+  // of them can bank service while idle.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      vtime_q       <= '0;
-      last_served_q <= '0;
+      vtime_q <= '0;
     end else begin
       for (int c = 0; c < NumChannels; c++) begin
         if (issue_q && issue_channel_q == channel_t'(c)) begin
-          vtime_q[c] <= vtime_q[c] + issue_cost_q;
-        end else if (!backlog_q[c] && vtime_before(vtime_q[c], floor_vtime)) begin
-          vtime_q[c] <= floor_vtime;
+          vtime_q[c] <= vtime_q[c] + issue_charge_q;
+        end else if (!backlog_q[c] && vtime_before(vtime_q[c], system_q)) begin
+          vtime_q[c] <= system_q;
         end
       end
-      if (issue_q) last_served_q <= issue_vtime_q;
     end
   end
 
-  // The job arrays of a header went to the job table
-  /* verilator lint_off UNUSEDSIGNAL */
-  block_ready_t issue_header;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // System virtual time: raised to the start served and advanced by the
+  // served work over the weight sum, over three cycles so that each holds
+  // one multiply or one carry chain
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      advance_q <= 1'b0;
+      catch_q   <= 1'b0;
+      system_q  <= '0;
+    end else begin
+      advance_q <= issue_q;
+      catch_q   <= advance_q;
+      if (catch_q) begin
+        system_q <= vtime_before(system_q, catch_start_q) ? catch_sum_q : system_q + catch_amount_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    advance_start_q  <= issue_vtime_q;
+    advance_amount_q <= VtimeW'((issue_work_q * sum_recip) >> DispatchCostShift);
+    catch_start_q    <= advance_start_q;
+    catch_amount_q   <= advance_amount_q;
+    catch_sum_q      <= advance_start_q + advance_amount_q;
+  end
+
+  // Current job of the issued slot
+  always_comb begin
+    issue_header = '0;
+    issue_owner  = '0;
+    issue_index  = '0;
+    issue_last   = '0;
+    issue_top    = '0;
+    issue_planes = '0;
+    issue_work   = '0;
+    for (int s = 0; s < NumSlots; s++) begin
+      if (issue_slot_q == SlotIndexW'(s)) begin
+        issue_header = header_q[s];
+        issue_owner  = owner_q[s];
+        issue_index  = job_index_q[s];
+        issue_last   = job_last_q[s];
+        issue_top    = job_top_q[s];
+        issue_planes = job_planes_q[s];
+        issue_work   = job_work_q[s];
+      end
+    end
+  end
 
   always_comb begin
-    issue_header           = header_q[issue_slot_q];
     issue_job              = '0;
-    issue_job.channel      = owner_q[issue_slot_q];
+    issue_job.channel      = issue_owner;
     issue_job.context_id   = issue_header.context_id;
     issue_job.tile_index   = issue_header.tile_index;
     issue_job.block_index  = issue_header.block_index;
@@ -518,12 +664,12 @@ module fj_sched_dispatch
     issue_job.height       = issue_header.height;
     issue_job.num_planes   = issue_header.num_planes;
     issue_job.zero_planes  = issue_header.zero_planes;
-    issue_job.job_index    = job_index_q[issue_slot_q];
-    issue_job.last_job     = job_index_q[issue_slot_q] == job_last_q[issue_slot_q];
-    issue_job.top_plane    = job_top_q[issue_slot_q];
-    issue_job.plane_count  = job_planes_q[issue_slot_q];
+    issue_job.job_index    = issue_index;
+    issue_job.last_job     = issue_index == issue_last;
+    issue_job.top_plane    = issue_top;
+    issue_job.plane_count  = issue_planes;
     issue_job.layer_passes = issue_header.layer_passes;
-    issue_job.work         = job_work_q[issue_slot_q];
+    issue_job.work         = issue_work;
     issue_job.record_addr  = issue_header.record_addr;
   end
 

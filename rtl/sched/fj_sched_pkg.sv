@@ -7,11 +7,9 @@ package fj_sched_pkg;
   localparam int unsigned RecipW = 16;
   localparam int unsigned WeightW = 4;
   localparam int unsigned CapW = 4;
-  // Work below this is charged as this much, so every job advances its
-  // channel's virtual time by at least 32768 / weight units and the dispatch
-  // bound stays finite
-  localparam int unsigned MinChargedWork = 256;
   localparam int unsigned DispatchCostShift = 8;
+  // Sum of all channel weights
+  localparam int unsigned WeightSumW = WeightW + ChannelW;
   localparam int unsigned AdmitCostShift = 12;
 
   // Slots
@@ -44,10 +42,16 @@ package fj_sched_pkg;
   localparam int unsigned StartSettleCycles = 4;
   localparam int unsigned SettleW = 3;
 
-  // Dispatch bound: decisions that may serve other channels while one
-  // channel stays eligible, from a lag of at most one largest job
-  // (65535 work at weight 1) and a smallest charge of MinChargedWork / 15
-  localparam int unsigned DispatchBound = (NumChannels - 1) * (256 * 15 + 1) + 8;
+  // Lag bounds of dispatch, in virtual time. A channel's start is never more
+  // than two largest charges (65535 work at weight 1) ahead of the system
+  // virtual time, nor more than two behind it; one of the charges ahead is
+  // the charge just served, while the system virtual time catches up.
+  localparam int unsigned MaxCharge = ((2 ** WorkW - 1) * (2 ** (RecipW - 1))) >> DispatchCostShift;
+  localparam int unsigned LagAhead = 2 * MaxCharge;
+  localparam int unsigned LagBehind = 2 * MaxCharge;
+  // Cycles a channel sits out after it wins, while its next candidate comes
+  // through the dispatch pipeline
+  localparam int unsigned DispatchHold = 5;
   /* verilator lint_on UNUSEDPARAM */
 
   typedef logic [VtimeW-1:0] vtime_t;
@@ -133,6 +137,29 @@ package fj_sched_pkg;
     vtime_t difference;
     difference   = a - b;
     vtime_before = difference[VtimeW-1];
+  endfunction
+
+  // Reciprocal of a weight sum of up to 120, from the weight table. Sums above
+  // 15 are rounded up to a multiple of 2, 4 or 8, which slows the system
+  // virtual time by at most an eighth and never speeds it up.
+  function automatic logic [RecipW-1:0] weight_sum_recip(input logic [WeightSumW-1:0] total);
+    if (total <= WeightSumW'(15)) begin
+      weight_sum_recip = weight_recip(WeightW'(total));
+    end else if (total <= WeightSumW'(30)) begin
+      weight_sum_recip = weight_recip(WeightW'((total + WeightSumW'(1)) >> 1)) >> 1;
+    end else if (total <= WeightSumW'(60)) begin
+      weight_sum_recip = weight_recip(WeightW'((total + WeightSumW'(3)) >> 2)) >> 2;
+    end else begin
+      weight_sum_recip = weight_recip(WeightW'((total + WeightSumW'(7)) >> 3)) >> 3;
+    end
+  endfunction
+
+  // a at most bound past b, modulo the counter width; bound is below half the
+  // counter range
+  function automatic logic vtime_within(input vtime_t a, input vtime_t b, input vtime_t bound);
+    vtime_t difference;
+    difference   = a - b;
+    vtime_within = difference[VtimeW-1] || difference <= bound;
   endfunction
 
   // Nominal block region in the coefficient ring: 9216 or 2304 bytes

@@ -2084,6 +2084,7 @@ void fair_admission(Context& t) {
 // Dispatched job work per window of 256 blocks, with the coder pool as the bottleneck
 void fair_dispatch(Context& t, const std::vector<unsigned>& channels, const std::vector<unsigned>& weights,
                    const std::vector<unsigned>& caps, size_t windows) {
+  unsigned job_cap = 0;
   full_reset(t);
   unsigned weight_sum = 0;
   for (unsigned w : weights) weight_sum += w;
@@ -2099,8 +2100,8 @@ void fair_dispatch(Context& t, const std::vector<unsigned>& channels, const std:
   knobs.zero_plane_chance = 0.02;
   knobs.plane_work_low = 40;
   knobs.plane_work_high = 160;
-  // every job is one plane, the finest cut the specification allows
-  const unsigned job_cap = 40;
+  // a cap of a fifth of a mean block's work (8.5 planes of 100 on average), so no job is larger
+  job_cap = (knobs.plane_work_low + knobs.plane_work_high) / 2 * 17 / 2 / 5;
   setup_fair_channels(t, channels, weights, caps, job_cap, 128, 128, 2);
   for (unsigned c : channels) t.seq.enable(c, true);
 
@@ -2130,6 +2131,9 @@ void fair_dispatch(Context& t, const std::vector<unsigned>& channels, const std:
     std::array<uint64_t, kChannels> whole{};
     uint64_t whole_total = 0;
     unsigned failing_windows = 0;
+    double worst_all = 0;
+    size_t worst_window = 0;
+    std::vector<double> window_worst;
     for (size_t w = warm_blocks; w < warm_blocks + windows; ++w) {
       std::array<uint64_t, kChannels> work{};
       uint64_t total = 0;
@@ -2138,11 +2142,17 @@ void fair_dispatch(Context& t, const std::vector<unsigned>& channels, const std:
         total += log[i].work;
       }
       bool bad = false;
+      window_worst.push_back(0);
       for (size_t i = 0; i < channels.size(); ++i) {
         const unsigned c = channels[i];
         const Share share{double(weights[i]) / weight_sum, double(work[c]) / double(total)};
+        window_worst.back() = std::max(window_worst.back(), deviation(share));
         worst[c] = std::max(worst[c], deviation(share));
         bad |= deviation(share) > 0.05;
+        if (deviation(share) > worst_all) {
+          worst_all = deviation(share);
+          worst_window = w - warm_blocks;
+        }
       }
       failing_windows += bad;
     }
@@ -2191,8 +2201,16 @@ void fair_dispatch(Context& t, const std::vector<unsigned>& channels, const std:
       std::printf("FAIRNESS dispatch channel %u: service minus weight share ranged %.0f to %.0f work units; no job "
                   "ready in %.1f%% of cycles\n",
                   c, lag_low[c], lag_high[c], 100.0 * double(idle[c]) / double(t.sim.cycle() - measure_start));
-    std::printf("FAIRNESS dispatch: %zu windows of 256 blocks, %u with a channel beyond 5%%\n", windows,
-                failing_windows);
+    // how the worst deviation grows with the number of windows measured
+    double running = 0;
+    for (size_t w = 0; w < window_worst.size(); ++w) {
+      running = std::max(running, window_worst[w]);
+      if (((w + 1) & w) == 0 || w + 1 == window_worst.size())
+        std::printf("FAIRNESS dispatch: worst deviation over the first %zu windows %.2f%%\n", w + 1, 100 * running);
+    }
+    std::printf("FAIRNESS dispatch: %zu windows of 256 blocks, %u with a channel beyond 5%%, worst %.2f%% in window "
+                "%zu, job cap %u\n",
+                windows, failing_windows, 100 * worst_all, worst_window, job_cap);
     t.sim.check(failing_windows == 0, "%u of %zu windows of 256 blocks have a channel beyond 5%% of its share",
                 failing_windows, windows);
   }
@@ -2317,6 +2335,49 @@ void fair_late_start(Context& t, bool dispatch) {
   drain(t, 3000000, "late-start phase drains");
 }
 
+// Reset, the first frames and dispatches, a reset in mid-traffic and a register write in the first cycle after it
+void short_case(Context& t) {
+  full_reset(t);
+  std::printf("phase: short case, first frames and dispatches, then a reset in mid-traffic\n");
+  Knobs& knobs = t.bench.knobs();
+  knobs = Knobs();
+  knobs.fe_rate = 64;
+  knobs.fill_cycles = 8;
+  knobs.coder_base = 8;
+  knobs.write_cycles = 8;
+  knobs.out_delay = 8;
+  const std::vector<unsigned> channels = {0, 3};
+  const std::vector<unsigned> weights = {1, 4};
+  const std::vector<unsigned> caps = {1, 2};
+  setup_fair_channels(t, channels, weights, caps, 300, 64, 64, 1);
+  for (unsigned c : channels) t.seq.enable(c, true);
+  t.seq.run([&] { return t.bench.dispatches().size() >= 12; }, 20000, "first dispatches");
+  t.sim.check(t.bench.dispatches().size() >= 12, "only %zu jobs dispatched before the reset",
+              t.bench.dispatches().size());
+
+  // reset with jobs in the coders, then a write presented in the first cycle after it
+  std::printf("phase: reset in mid-traffic at cycle %" PRIu64 " after %zu dispatches\n", t.sim.cycle(),
+              t.bench.dispatches().size());
+  full_reset(t);
+  const Rings rings = rings_for(0, 0x100000, 0x100000);
+  const auto first = t.bus.post_write(channel_address(0, FJ_COEF_RING_BASE), rings.coef_base, 0xf, t.sim.cycle(), true);
+  const fj::AxilResult written = t.bus.wait(t.sim, first);
+  t.sim.check(written.ok && written.resp == 0, "write in the first cycle after reset: response %u", written.resp);
+  const fj::AxilResult read = t.bus.read(t.sim, channel_address(0, FJ_COEF_RING_BASE));
+  t.sim.check(read.ok && read.data == rings.coef_base,
+              "COEF_RING_BASE written in the first cycle after reset reads 0x%08x, expected 0x%08x", read.data,
+              rings.coef_base);
+
+  // a frame runs to completion on the state left by the reset
+  const unsigned finished = t.bench.frames_finished();
+  t.seq.setup_channel(0, rings, 0x20000000u);
+  t.seq.queue(0, small_frame(64, 64, 64, 64), t.rng);
+  t.seq.enable(0, true);
+  drain(t, 20000, "frame after the reset completes");
+  t.sim.check(t.bench.frames_finished() == finished + 1, "%u frames finished after the reset, expected 1",
+              t.bench.frames_finished() - finished);
+}
+
 bool plusarg_flag_set(fj::Sim<Top>& sim, const char* name) { return fj::plusarg_flag(sim.context(), name); }
 
 }  // namespace
@@ -2336,9 +2397,14 @@ int main(int argc, char** argv) {
   bench.set_trace(plusarg_flag_set(sim, "trace"));
   std::string mode = "unit";
   sim.plusarg("mode", mode);
-  if (mode == "fairness") {
+  uint64_t short_run = 0;
+  sim.plusarg("short", short_run);
+  if (short_run) {
+    short_case(t);
+  } else if (mode == "fairness") {
     fair_admission(t);
-    fair_dispatch(t, {0, 1, 2, 3, 4, 5, 6, 7}, {1, 1, 2, 2, 4, 4, 8, 8}, {0, 0, 0, 0, 1, 1, 3, 3}, 700);
+    // 256 windows show the worst deviation of 700 within 0.3 points; the pair needs 300 to reach its worst
+    fair_dispatch(t, {0, 1, 2, 3, 4, 5, 6, 7}, {1, 1, 2, 2, 4, 4, 8, 8}, {0, 0, 0, 0, 1, 1, 3, 3}, 256);
     fair_dispatch(t, {2, 5}, {1, 8}, {0, 8}, 300);
     fair_late_start(t, false);
     fair_late_start(t, true);

@@ -1,4 +1,6 @@
-# fj_sched with fj_csr: frame start, CONFIG checks, admission and rings, slots, dispatch, reset
+# fj_sched with fj_csr: frame start, CONFIG checks, admission and rings, slots, dispatch, reset.
+# With +short=1 both tests run only the short case (first frames and dispatches, a reset in
+# mid-traffic and a write in the first cycle after it), about 1,200 cycles.
 TESTS += sched_unit
 sched_unit_TOP    := fj_sched_tb
 sched_unit_F      := dv/tests/sched/tb.f

@@ -5,26 +5,26 @@
 // done), and the properties are single-expression assertions on it and on the
 // unit's own slot state.
 
-// An ownership property is asserted, or assumed once it has its own proof
-`define FJ_OWN(name, expr) if (ProveOwnership) assert (expr); else assume (expr)
+// An ownership property is asserted in the ownership proof. The lag proof
+// takes the candidates of the unit as free inputs, so it needs only the rule
+// by which a candidate stays, which is asserted there and assumed here.
+`define FJ_OWN(name, expr) if (ProveOwnership) assert (expr)
+`define FJ_KEEP(name, expr) if (ProveOwnership) assert (expr); else assume (expr)
 
 module fj_sched_dispatch_formal
   import fj_pkg::*;
   import fj_sched_pkg::*;
 #(
-    // Ownership is proved, or assumed where the progress proof builds on it
+    // Ownership is proved, or left out of the lag proof
     parameter bit ProveOwnership = 1'b1,
-    parameter bit ProveProgress = 1'b1,
-    // Jobs given to the other channels that a backlogged channel may see: the
-    // dispatch bound of the scheduler worked out for this size, from a lag of
-    // one largest charge over the smallest charge, plus eight
-    parameter int unsigned PassBound = (NumChannels - 1) *
-        ((((2 ** WorkW - 1) * (2 ** RecipW - 1)) + MinChargedWork - 1) / MinChargedWork + 1) + 8
+    parameter bit ProveLag = 1'b1
 ) (
     input logic                                       clk,
     input logic                                       rst_n,
     input logic         [NumChannels-1:0][  CapW-1:0] common_cap,
     input logic         [NumChannels-1:0][RecipW-1:0] recip,
+    input logic         [     RecipW-1:0]             sum_recip,
+    input logic         [NumChannels-1:0][       3:0] weight,
     input logic         [NumChannels-1:0]             slot_request,
     input logic                                       grant_ready,
     input logic                                       block_valid,
@@ -35,11 +35,9 @@ module fj_sched_dispatch_formal
     input logic                                       done_error
 );
 
-  localparam int unsigned PassW = $clog2(PassBound + 2);
-
   // The proofs are stated for this size only
   if (NumChannels != 2 || NumSlots != 6 || NumCoders != 2 || MaxJobs != 2 || WorkW != 2 ||
-      RecipW != 2 || VtimeW != 6 || MinChargedWork != 2 || DispatchCostShift != 0)
+      RecipW != 4 || VtimeW != 8 || DispatchCostShift != 0)
   begin : g_size
     $error("formal harness expects the small package");
   end
@@ -65,6 +63,7 @@ module fj_sched_dispatch_formal
       .rst_n       (rst_n),
       .common_cap  (common_cap),
       .recip       (recip),
+      .sum_recip   (sum_recip),
       .slot_request(slot_request),
       .grant_valid (grant_valid),
       .grant_ready (grant_ready),
@@ -93,7 +92,7 @@ module fj_sched_dispatch_formal
     if (first_q) assume (!rst_n);
 
     // a ready block names a slot its channel is filling, with one or two jobs
-    if (block_valid) begin
+    if (block_valid && ProveOwnership) begin
       assume (block_data.slot < SlotW'(NumSlots));
       assume (shadow_q[block_data.slot] == SLOT_FILLING);
       assume (owner_q[block_data.slot] == block_data.channel);
@@ -101,12 +100,23 @@ module fj_sched_dispatch_formal
     end
 
     // a coder reports done only for the job it holds
-    if (done_valid) assume (holds_q[done_coder]);
+    if (done_valid && ProveOwnership) assume (holds_q[done_coder]);
 
     // caps within the common pool, and a nonzero reciprocal of the weight
     for (int c = 0; c < NumChannels; c++) begin
       assume (common_cap[c] <= CapW'(NumCommonSlots));
       assume (recip[c] != '0);
+    end
+
+    // For the lag bound the reciprocals are those of the weights 1, 2, 4 or
+    // 8 at this size (8 / weight), and the sum's is rounded down as the
+    // weight table does
+    if (ProveLag) begin
+      for (int c = 0; c < NumChannels; c++) begin
+        assume (weight[c] == 4'd1 || weight[c] == 4'd2 || weight[c] == 4'd4 || weight[c] == 4'd8);
+        assume (recip[c] == RecipW'(4'd8 / weight[c]));
+      end
+      assume (sum_recip == RecipW'(5'd8 / (5'(weight[0]) + 5'(weight[1]))));
     end
   end
 
@@ -115,6 +125,8 @@ module fj_sched_dispatch_formal
     if (!first_q) begin
       assume (common_cap == $past(common_cap));
       assume (recip == $past(recip));
+      assume (sum_recip == $past(sum_recip));
+      assume (weight == $past(weight));
     end
   end
 
@@ -409,36 +421,42 @@ module fj_sched_dispatch_formal
     if (checking) `FJ_OWN(conserved, held_count == granted_q - freed_q);
   end
 
+  // A channel with a ready job keeps it until the channel is served: its
+  // candidate can go away only in the second cycle after one of its jobs
+  // issued. The lag proof takes the candidates as free inputs under this rule.
+  logic [NumChannels-1:0] cand_prev_q;
+  logic [NumChannels-1:0] issued1_q;
+  logic [NumChannels-1:0] issued2_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cand_prev_q <= '0;
+      issued1_q   <= '0;
+      issued2_q   <= '0;
+    end else begin
+      cand_prev_q <= u_dut.cand_valid_q;
+      issued1_q   <= u_dut.issue_q ? NumChannels'(1) << u_dut.issue_channel_q : '0;
+      issued2_q   <= issued1_q;
+    end
+  end
+
+  for (genvar c = 0; c < NumChannels; c++) begin : g_backlog
+    always_comb begin
+      if (checking && cand_prev_q[c] && !issued2_q[c])
+        `FJ_KEEP(backlog_holds, u_dut.cand_valid_q[c]);
+    end
+  end
+
   // -------------------------------------------------------------------------
-  // Progress: while a channel has a ready slot and no job of its own waiting
-  // at a coder, the other channel is given at most PassBound jobs
+  // Lag: every channel's virtual start stays within LagAhead past the system
+  // virtual time and within LagBehind before it, modulo the counter width
 
-  for (genvar c = 0; c < NumChannels; c++) begin : g_progress
-    logic backlogged;
-    logic served;
-    logic other_issue;
-    logic [PassW-1:0] passed_q;
-
+  for (genvar c = 0; c < NumChannels; c++) begin : g_lag
     always_comb begin
-      backlogged  = 1'b0;
-      served      = 1'b0;
-      other_issue = 1'b0;
-      for (int s = 0; s < NumSlots; s++) begin
-        backlogged |= shadow_q[s] == SLOT_READY && owner_q[s] == channel_t'(c);
+      if (checking && ProveLag) begin
+        assert (vtime_within(u_dut.vtime_q[c], u_dut.system_q, VtimeW'(LagAhead)));
+        assert (vtime_within(u_dut.system_q, u_dut.vtime_q[c], VtimeW'(LagBehind)));
       end
-      for (int k = 0; k < NumCoders; k++) begin
-        served |= job_valid[k] && job_data[k].channel == channel_t'(c);
-        other_issue |= job_valid[k] && job_ready[k] && job_data[k].channel != channel_t'(c);
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (!rst_n || !backlogged || served) passed_q <= '0;
-      else if (other_issue && passed_q != '1) passed_q <= passed_q + 1'b1;
-    end
-
-    always_comb begin
-      if (checking && ProveProgress) assert (passed_q <= PassW'(PassBound));
     end
   end
 

@@ -84,8 +84,10 @@ bind fj_sched_dispatch fj_sched_dispatch_chk u_dispatch_chk (
     .done_job      (done_job),
     .done1_q       (done1_q),
     .done1_job_q   (done1_job_q),
-    .backlog_q     (backlog_q),
+    .contender     (contender),
     .eligible      (eligible),
     .winner        (winner),
-    .vtime_q       (vtime_q)
+    .vtime_q       (vtime_q),
+    .finish_q      (finish_q),
+    .system_q      (system_q)
 );

@@ -1,4 +1,4 @@
-// Slot ownership, job issue and dispatch-bound checker of the dispatch stage
+// Slot ownership, job issue and lag-bound checker of the dispatch stage
 module fj_sched_dispatch_chk
   import fj_pkg::*;
   import fj_sched_pkg::*;
@@ -31,16 +31,17 @@ module fj_sched_dispatch_chk
     input job_t                                             done_job,
     input logic                                             done1_q,
     input job_t                                             done1_job_q,
-    input logic         [NumChannels-1:0]                   backlog_q,
+    input logic         [NumChannels-1:0]                   contender,
     input logic         [NumChannels-1:0]                   eligible,
     input logic         [NumChannels-1:0]                   winner,
-    input vtime_t       [NumChannels-1:0]                   vtime_q
+    input vtime_t       [NumChannels-1:0]                   vtime_q,
+    input vtime_t       [NumChannels-1:0]                   finish_q,
+    input vtime_t                                           system_q
 );
 
   logic [NumSlots-1:0] slot_held;
   logic [NumSlots-1:0][NumCoders-1:0] slot_coders;
   logic [NumCoders-1:0][SlotW-1:0] coder_slot_q;
-  logic [NumChannels-1:0][$clog2(DispatchBound+2)-1:0] passed_q;
   int unsigned held_count;
   int unsigned granted_q;
   int unsigned freed_q;
@@ -183,28 +184,44 @@ module fj_sched_dispatch_chk
       );
   end
 
-  // Fairness: the winner has the smallest virtual time among the eligible
-  // channels, and a channel that stays backlogged sees at most
-  // DispatchBound decisions for others before it is served
-  for (genvar c = 0; c < NumChannels; c++) begin : g_fair
-    always_ff @(posedge clk) begin
-      if (!rst_n || !backlog_q[c] || winner[c]) passed_q[c] <= '0;
-      else if (winner != '0) passed_q[c] <= passed_q[c] + 1'b1;
-    end
+  // Lag bound: every channel's virtual start stays within LagAhead past the
+  // system virtual time and within LagBehind before it (proved at the small
+  // size by the formal harness)
+  for (genvar c = 0; c < NumChannels; c++) begin : g_lag
+    a_lag_ahead :
+    assert property (@(posedge clk) disable iff (!rst_n) vtime_within(
+        vtime_q[c], system_q, VtimeW'(LagAhead)
+    ))
+    else $error("%m: channel %0d starts at %0d, system virtual time %0d", c, vtime_q[c], system_q);
 
-    a_dispatch_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) int'(passed_q[c]) <= DispatchBound)
-    else $error("%m: channel %0d passed over %0d times", c, passed_q[c]);
+    a_lag_behind :
+    assert property (@(posedge clk) disable iff (!rst_n) vtime_within(
+        system_q, vtime_q[c], VtimeW'(LagBehind)
+    ))
+    else $error("%m: channel %0d starts at %0d, system virtual time %0d", c, vtime_q[c], system_q);
   end
 
-  always_comb begin
-    for (int w = 0; w < NumChannels; w++) begin
-      for (int i = 0; i < NumChannels; i++) begin
-        if (rst_n && winner[w] && eligible[i] && i != w) begin
-          a_smallest_time :
-          assert (!vtime_before(vtime_q[i], vtime_q[w]))
-          else $error("%m: channel %0d served ahead of channel %0d with a smaller time", w, i);
-        end
+  // WF2Q+ decision: the winner's start is not ahead of the system virtual
+  // time, unless no contender starts earlier, and no eligible channel
+  // finishes earlier. The order was taken from the times of the cycle before.
+  for (genvar w = 0; w < NumChannels; w++) begin : g_decision
+    for (genvar i = 0; i < NumChannels; i++) begin : g_other
+      if (i != w) begin : g_pair
+        a_eligible_start :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            winner[w] && contender[i] && vtime_before(
+            $past(system_q), $past(vtime_q[w])
+        ) |-> !vtime_before(
+            $past(vtime_q[i]), $past(vtime_q[w])
+        ))
+        else $error("%m: channel %0d served ahead of the system virtual time", w);
+
+        a_earliest_finish :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            winner[w] && eligible[i] |-> !vtime_before(
+            $past(finish_q[i]), $past(finish_q[w])
+        ))
+        else $error("%m: channel %0d served ahead of channel %0d with an earlier finish", w, i);
       end
     end
   end
