@@ -204,23 +204,68 @@ Output ring
 Each channel writes its codestreams into its output ring, a region of
 ``OUT_RING_SIZE`` bytes at ``OUT_RING_BASE``. ``OUT_RING_WRPTR`` and
 ``OUT_RING_RDPTR`` are byte offsets from the base. Equal pointers mean the ring
-is empty. Each codestream starts on a 16-byte boundary and occupies
+is empty. The block uses the base and size from the frame context and ignores
+bits 3:0 of both. Each codestream starts on a 16-byte boundary and occupies
 consecutive bytes, wrapping from the end of the ring to its start. The bytes
 after EOC up to the next 16-byte boundary are undefined.
 
+A frame's codestream starts at the write pointer as it stands once the
+channel's previous frame has completed, so it follows the previous EOC, or
+takes the place of a previous frame that was not committed. The main header is
+written when the frame's first tile-part starts. A frame that ends with BUDGET
+or AXI before its first tile-part (status from rate control, or a poisoned
+frame) writes nothing.
+
 The write pointer moves only when a whole frame has been written and every
 write response of the frame has returned. It then moves to the 16-byte
-boundary after the frame's EOC. Software reads the codestream from the offset
-and length of the completion entry and then moves the read pointer.
+boundary after the frame's EOC, modulo the ring size. The move happens no
+later than the cycle in which the frame's completion entry is pushed, so
+software that sees the entry also sees the new write pointer. Software reads
+the codestream from the offset and length of the completion entry and then
+moves the read pointer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Status
+     - ``COMPL_OFFSET``
+     - ``COMPL_LENGTH``
+   * - OK
+     - where SOC starts
+     - bytes from SOC to EOC, both included
+   * - BUDGET, AXI, RING
+     - the write pointer, which is where the codestream would have started
+     - 0
+
+The status of a frame is BUDGET or AXI when packet building ends it so. Of the
+other frames, one with a failed write response (SLVERR or DECERR) ends with
+AXI, one that was dropped ends with RING, and the rest with OK. A frame that
+ends with AXI or RING may have written part of its codestream into the free
+part of the ring. Those bytes are never committed and never reach the beat
+before the read pointer.
 
 One beat of 16 bytes always stays free. A frame is dropped with status RING
 when writing its next beat would make the write position reach the read
-pointer. For example, with a 64 KiB ring, the read pointer at 0 and the write
+pointer. The check applies to every beat of the codestream, the main header
+included. For example, with a 64 KiB ring, the read pointer at 0 and the write
 pointer at 49152, a codestream of 16384 bytes does not fit and is dropped,
-because committing it would make the pointers equal. The rest of a dropped
-frame is discarded, the write pointer stays where it was, and the frame still
-runs through the pipeline and releases its resources. Other channels are not
-affected.
+because committing it would make the pointers equal, while one of 16368 bytes
+fits and leaves the write pointer at 65520. In general a codestream of L bytes
+fits when ``16 * ceil(L / 16)`` is less than the free space, which is
+``OUT_RING_SIZE`` when the pointers are equal and the distance from the write
+pointer forward to the read pointer otherwise, while the read pointer stays
+where it is. The rest of a dropped frame is discarded, the write pointer
+stays where it was, and the frame still runs through the pipeline and releases
+its resources. Other channels are not affected.
+
+Codestream writes carry the channel as their tag (AXI ID ``0x20 + c``), so the
+writes of one ring complete in order. A burst has 1 to 16 beats and never
+crosses a 256-byte boundary or the end of the ring. After a tile-part's last
+byte, its Psot field is written once more, with the final length, by a
+one-beat write whose strobes select only the Psot bytes of that beat (two
+such writes when Psot spans two beats), unless the beat holding them has not
+been written yet.
 
 A write of ``OUT_RING_BASE`` or ``OUT_RING_SIZE`` sets both pointers of the
 channel to zero.
@@ -494,23 +539,34 @@ packed packet headers, and no SOP or EPH marker.
    * - Marker
      - Content
    * - SIZ
-     - Rsiz 0, the frame and tile geometry of the configuration, Csiz 1 or 3,
-       Ssiz ``DEPTH - 1`` (unsigned), XRsiz 2 for the chroma components of
-       4:2:2 and 1 otherwise, YRsiz 1
+     - Lsiz ``38 + 3 Csiz``, Rsiz 0, Xsiz ``XOsiz + WIDTH`` and Ysiz
+       ``YOsiz + HEIGHT`` (``CFG_FRAME_SIZE``), XOsiz and YOsiz
+       (``CFG_IMAGE_OFFSET``), XTsiz and YTsiz (``CFG_TILE_SIZE``), XTOsiz
+       and YTOsiz (``CFG_TILE_OFFSET``), Csiz 1 for ``FORMAT`` 0 and 3
+       otherwise, and for each component Ssiz ``DEPTH - 1`` (unsigned), XRsiz
+       2 for components 1 and 2 of 4:2:2 and 1 otherwise, YRsiz 1
    * - COD
-     - Scod 0, or 1 when any precinct exponent is below 15, then the
-       progression order, the layer count, the multiple component transform
-       flag (1 for RCT and ICT), the levels, code-block size exponents minus 2,
-       code-block style 0x0E, transform 1 for 5/3 and 0 for 9/7, and the
-       precinct sizes when Scod is 1
+     - Lcod 12, or ``13 + LEVELS`` when Scod is 1. Scod 1 when the PPx or PPy
+       exponent of any resolution from 0 to ``LEVELS`` is below 15, and 0
+       otherwise. Then the progression order ``ORDER``, the layer count
+       ``LAYERS_M1 + 1`` (two bytes), the multiple component transform flag (1
+       when ``MCT`` is not 0), ``LEVELS``, the code-block width and height
+       exponents minus 2 (4 for 64x64 and 3 for 32x32 blocks), code-block
+       style 0x0E, transform 1 for 5/3 and 0 for 9/7, and when Scod is 1 one
+       byte per resolution from 0 to ``LEVELS``, which is byte r of
+       ``CFG_PRECINCT0`` and ``CFG_PRECINCT1`` (PPy in bits 7:4, PPx in bits
+       3:0)
    * - QCD
-     - guard bits in bits 7:5 of Sqcd. Reversible: style 0 and one exponent
-       byte per subband in the standard's order, ``(DEPTH + gain) << 3`` with
-       gain 0 for LL, 1 for HL and LH and 2 for HH, plus one when RCT is
-       used. Irreversible: style 2 and the ``CFG_QSTEP`` values, two bytes per
-       subband
+     - With S = ``1 + 3 LEVELS`` subbands in the standard's order. Reversible
+       (``FILTER`` 0): Lqcd ``3 + S``, Sqcd ``GUARD << 5``, and one byte per
+       subband, ``(DEPTH + gain) << 3`` with gain 0 for LL, 1 for HL and LH
+       and 2 for HH, plus one when ``MCT`` is RCT. Irreversible: Lqcd
+       ``3 + 2 S``, Sqcd ``GUARD << 5 | 2``, and two bytes per subband, its
+       step-size field (``STEP0`` to ``STEP15`` of ``CFG_QSTEP0`` to
+       ``CFG_QSTEP7``, exponent in bits 15:11, mantissa in bits 10:0)
    * - SOT
-     - Isot the tile index, Psot the tile-part length, TPsot 0, TNsot 1
+     - Lsot 10, Isot the tile index, Psot the tile-part length (12 bytes of
+       SOT, 2 of SOD and the tile's packets), TPsot 0, TNsot 1
 
 Marker segments carry exactly the fields the standard defines for them, in
 its byte order, and nothing optional beyond what the table names. Tiles are
@@ -533,6 +589,21 @@ padded with zero bits to a byte boundary, with one more byte 0x00 if its last
 byte is 0xFF. The packet body is the new passes' bytes, block by block in
 header order.
 
+Rate control keeps a prefix of each block's coded passes. After layer l a
+block has sent the smaller of its cumulative pass count for layer l (record
+bytes 4 to 7) and its kept count, so layer l adds the passes from that number
+for layer l - 1 (zero before layer 0) up to this one. A block is first
+included in the first layer that gives it a pass, and a block with no pass
+kept is never included. Its inclusion tag tree leaf is that layer, or the
+layer count when there is none. A resolution that is empty in the
+tile-component has no precinct and therefore no packet, while a resolution
+whose subbands hold no code-block still has one empty packet per layer.
+
+The bytes of a pass are read at the coded-area address of the job that coded
+it plus the lengths of that job's earlier passes. The job is named by bits
+27:24 of the pass entry, so the coders must write the job index there (zero
+for a block coded as one job).
+
 The zero bit planes of a block are ``Mb - N`` for a block with N magnitude
 planes, where ``Mb`` is the guard bits plus the subband's exponent minus one.
 The reversible path needs ``GUARD`` of at least 2, so that N never exceeds
@@ -544,23 +615,94 @@ Rate control
 Rate control has two stages. Before coding, each block's passes are chosen
 for each layer from the frame's slope thresholds, and the coders code only
 those passes. After the frame's last block is coded, the frame is trimmed to
-its budget:
+its budget B (the ``BUDGET`` word, in bytes). A frame's rate decision starts
+only when every block record of the frame is complete, and no codestream
+exceeds its budget.
 
-1. The allotment is the budget less every cost the geometry fixes: SOC, SIZ,
-   COD, QCD, EOC, each tile-part's SOT and SOD, one byte per packet, and per
-   block an upper bound of the header bits it costs even when empty. A
-   negative allotment drops the frame with status BUDGET before any byte is
-   written.
-2. Each block's passes are grouped at the points of its convex hull in the
-   (length, distortion) plane. A group's slope is its summed distortion over
-   its summed length, so a pass with no gain is merged with the passes after
-   it instead of cutting them off.
-3. The groups of all blocks are binned by slope. The cut bin is the lowest
-   bin at which the cost of all groups at or above it still fits. The cut bin
-   is then filled in geometric block order while the allotment lasts.
+Costs are counted in units of a seventh of a byte, so that a header bit costs
+one unit even where stuffing leaves seven bits in a byte. The passes of a
+block are the entries of its record up to, and not including, the first pass
+whose kept bit is clear, and never more than the record's pass count. Pass k
+(from 0) has length l(k) in bytes, plane p(k) and distortion reduction S(k),
+and its distortion is S(k) times 4 to the power p(k). Every length is at
+least 1, because a pass with no decision is still the two bytes 0xFF 0x7F.
+Frame order takes the tiles in raster order and the blocks of a tile in
+geometric block order. In
+the formulas below n is the layer count, Z the block's zero bit planes from
+its record, and T the number of levels of the tag trees of the block's
+precinct band, which is 1 + ceil(log2 m) for a band whose block grid in the
+precinct is m blocks on its longer side.
 
-A frame's rate decision starts only when every block record of the frame is
-complete. No codestream exceeds its budget.
+1. The allotment is ``A = 7 (B - F) - E`` units. F is the fixed cost in
+   bytes: SOC, SIZ, COD and QCD as written, EOC, SOT and SOD for each tile,
+   and one byte for each packet, which is n times the number of precincts of
+   every tile, component and resolution with a non-empty rectangle, empty
+   precincts included. E is the sum over every block of the frame of its
+   empty-block units. A negative allotment drops the frame with status
+   BUDGET.
+
+2. The passes of each block are grouped along its convex hull. The points of
+   a block with N passes are P(0) = (0, 0) and P(k) = (R(k), D(k)), the summed
+   lengths and distortions of its first k passes. A group starts at a point
+   P(i), i from 0, and ends at the point P(j), j > i, chosen by scanning j
+   upward from i + 1 and replacing the best point so far, P(b), by P(j) when
+   ``(D(j) - D(i)) (R(b) - R(i)) >= (D(b) - D(i)) (R(j) - R(i))``, computed
+   exactly. The latest of equal slopes therefore wins. The next group starts
+   at the end of this one, until P(N) is reached. A group's cost
+   is the sum of its passes' costs in the table below. Its slope is
+   ``L(g) - L(max(1, s))`` in the log2 domain of Pass selection, for its gain
+   g (the difference of D over the group) and its length s (the difference of
+   R), and it is -32768 when g is below 1. A group after the first of its
+   block takes the smaller of that value and the previous group's slope.
+   L rounds each side, and without this a later group could land a few steps
+   above an earlier one. The bin is
+   ``(slope + 32768) >> 5``, from 0 to 2047.
+
+3. When the cost C of all groups of the frame is at most A, every block keeps
+   all its passes and the kept units U are C. Otherwise the cut bin is the
+   highest bin at which the groups of that bin and of every higher bin cost
+   more than A. The groups above the cut bin are therefore a prefix of each
+   block. A block's kept pass count starts as the largest end of its
+   groups above the cut bin (0 when it has none), and U starts as the cost of
+   every group above the cut bin. The groups of the cut bin are then visited
+   in frame order, and in pass order within a block. A group extends its
+   block's kept count to its end and adds its cost to U, unless that would
+   take U above A or its first pass differs from the block's kept count. The
+   first group that fails either test ends the visit for the whole frame.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cost
+     - Amount
+   * - SOC and EOC
+     - 2 bytes each
+   * - SIZ
+     - 40 + 3 Csiz bytes
+   * - COD
+     - 14 bytes, plus NL + 1 when Scod is 1
+   * - QCD
+     - 5 + (1 + 3 NL) bytes reversible, 5 + 2 (1 + 3 NL) irreversible
+   * - SOT and SOD
+     - 14 bytes per tile
+   * - packet
+     - 1 byte per packet
+   * - empty block
+     - ``T + 2 (n - 1)`` units, plus 7 n for the first block of its precinct
+       (the first block in raster order of the first subband in which the
+       precinct has a block)
+   * - pass k
+     - ``7 l(k) + w + c(k)`` units, where w is 3 or the bit length of the
+       block's longest pass if that is more, and c(k) is 1, 1, 2, 5 and 7 for
+       k = 0, 1, 2, 5 and 36 and 0 otherwise. Pass 0 also costs
+       ``w - 2 + Z + T + 17 (n - 1)``
+
+The rate unit reports two sizes to the threshold adaptation of each frame it
+decides: the coded bytes, F plus the length of every pass of every block
+(zero for status AXI), and the final bytes, ``F + ceil((E + U) / 7)`` for
+status OK and zero otherwise. A frame that arrived poisoned, or whose record
+reads returned an error, is decided with status AXI whatever its allotment.
 
 Each channel keeps an adapted threshold. The coded size of frame n updates the
 threshold used by frame n + 2, whatever the timing, and frames that end with
@@ -637,6 +779,36 @@ raised to at least the smallest virtual time among the backlogged channels,
 so a channel returning from idle cannot claim the service it missed.
 Comparisons are made modulo the counter width. A block may be cut into as many
 jobs as the job cap requires, down to one plane per job.
+
+Dispatch is WF2Q+ on the work that fj_rdest estimates for each job. A
+channel's virtual start time is that of its next job, and the job's charge is
+its work (at least 1) times ``32768 / weight`` divided by 256. The system
+virtual time advances with every job by the job's work times ``32768 / S``
+divided by 256, where S is the sum of the eight channels' weights, rounded up
+to a multiple of 2, 4 or 8 above 15, and it is first raised to the start time
+of the job served if it was behind it. A channel is eligible when its start
+is not after the system virtual time, or when no channel with a ready job
+starts earlier. Among eligible channels with a ready job, the one whose start
+plus charge is smallest wins (the lowest channel on a tie), and its start
+advances by the charge. A channel with no ready job has its start raised to
+the system virtual time. The reciprocals come from a table of weights 1 to
+15, so the weight sum needs no divider.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Bound
+     - Value
+   * - virtual start ahead of the system virtual time
+     - at most two largest charges
+   * - virtual start behind the system virtual time
+     - at most two largest charges
+
+A largest charge is that of the largest job at the channel weight of 1. With
+jobs of at most L work, a channel of weight w therefore stays within ``2 L``
+units of work at weight 1, that is ``2 L w`` of its own work, of the service
+that the system virtual time gives it.
 
 Errors
 ------
