@@ -1,0 +1,381 @@
+// Frame and tile sequencing. A decided frame is announced, its geometry read
+// from the frame context, and its tiles walked in raster order. For each tile
+// we build the subband block grids, wait until the tile's kept counts are all
+// in, and list its packets in the progression order. With one precinct per
+// resolution the position order is the component order, so RPCL, PCRL and
+// CPRL differ from RLCP only in where the layer loop sits.
+module fj_t2_frame
+  import fj_pkg::*;
+  import fj_regs_pkg::*;
+  import fj_t2_pkg::*;
+(
+    input  logic                               clk,
+    input  logic                               rst_n,
+    // decided frames
+    input  logic                               decided_valid,
+    output logic                               decided_ready,
+    input  frame_decision_t                    decided,
+    // frame context
+    output logic                               ctx_req_valid,
+    input  logic                               ctx_req_ready,
+    output channel_t                           ctx_req_channel,
+    output context_t                           ctx_req_context,
+    output logic            [ContextWordW-1:0] ctx_req_word,
+    input  logic                               ctx_rsp_valid,
+    input  logic            [ContextDataW-1:0] ctx_rsp_data,
+    // kept counts of the next tile
+    input  logic            [             1:0] keep_full,
+    input  logic            [             1:0] keep_release,
+    // work, to the header path and, for packets and tile ends, the body path
+    output logic                               item_valid,
+    output logic                               item_to_body,
+    input  logic                               item_ready,
+    output item_t                              item,
+    // frame state
+    input  logic                               frame_end,
+    output logic                               frame_active,
+    output frame_ref_t                         frame
+);
+
+  localparam int unsigned NumReadWords = 5;
+  localparam int unsigned GridW = CoordW + 1;
+
+  typedef enum logic [3:0] {
+    F_IDLE       = 4'd0,
+    F_START      = 4'd1,
+    F_READ       = 4'd2,
+    F_GRID       = 4'd3,
+    F_TILE       = 4'd4,
+    F_GEOMETRY   = 4'd5,
+    F_KEEP       = 4'd6,
+    F_TILE_START = 4'd7,
+    F_PACKETS    = 4'd8,
+    F_TILE_END   = 4'd9,
+    F_END        = 4'd10,
+    F_WAIT       = 4'd11
+  } frame_state_e;
+
+  // Loop variables of the progression order
+  typedef enum logic [1:0] {
+    LOOP_LAYER      = 2'd0,
+    LOOP_RESOLUTION = 2'd1,
+    LOOP_COMPONENT  = 2'd2
+  } loop_e;
+
+  frame_state_e                                     state_q;
+  // The tile count follows from the geometry
+  // verilator lint_off UNUSEDSIGNAL
+  frame_decision_t                                  decided_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic            [              2:0]              issue_q;
+  logic            [              2:0]              receive_q;
+  logic            [             31:0]              format_word_q;
+  logic            [       CoordW-1:0]              frame_width_q;
+  logic            [       CoordW-1:0]              frame_height_q;
+  logic            [   TileWidthW-1:0]              tile_width_q;
+  logic            [  TileHeightW-1:0]              tile_height_q;
+  logic            [             11:0]              image_x_q;
+  logic            [             11:0]              image_y_q;
+  logic            [             11:0]              tile_x_q;
+  logic            [             11:0]              tile_y_q;
+  format_e                                          format;
+  logic            [       LevelW-1:0]              levels;
+  logic                                             block_32;
+  logic            [       LayerW-1:0]              last_layer;
+  logic            [              2:0]              order;
+
+  // Tile walk
+  logic            [        GridW-1:0]              image_x1;
+  logic            [        GridW-1:0]              image_y1;
+  logic            [        GridW-1:0]              column_q;
+  logic            [        GridW-1:0]              row_q;
+  logic            [        GridW-1:0]              column_end;
+  logic            [        GridW-1:0]              row_end;
+  logic            [       CoordW-1:0]              tx0_q;
+  logic            [       CoordW-1:0]              ty0_q;
+  logic            [       CoordW-1:0]              tx1_q;
+  logic            [       CoordW-1:0]              ty1_q;
+  logic                                             column_last_q;
+  logic                                             row_last_q;
+  logic            [   TileIndexW-1:0]              tile_index_q;
+  addr_t                                            tile_base_q;
+  logic                                             keep_select_q;
+  logic [1:0] keep_busy_q;
+
+  // Tile geometry
+  logic                                             geometry_start;
+  logic                                             geometry_done;
+  band_grid_t      [NumSubbandIds-1:0]              grids;
+  logic            [NumComponents-1:0][MaxLevels:0] resolution_used;
+  logic            [     TileBlockW:0]              tile_blocks;
+
+  // Packet loops, outer first
+  logic            [              2:0][        2:0] loop_q;
+  loop_e           [              2:0]              loop_kind;
+  logic            [              2:0][        2:0] loop_limit;
+  logic            [              2:0]              loop_end;
+  logic            [       LayerW-1:0]              layer;
+  logic            [       LevelW-1:0]              resolution;
+  logic            [   ComponentW-1:0]              component;
+  logic                                             packets_done;
+  logic                                             packet_used;
+  logic                                             item_fire;
+  logic            [   SubbandIdW-1:0]              first_subband;
+
+  assign item_fire = item_valid && item_ready;
+
+  // Frame control
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_q   <= F_IDLE;
+      issue_q   <= '0;
+      receive_q <= '0;
+    end else begin
+      case (state_q)
+        F_IDLE: if (decided_valid) state_q <= F_START;
+        F_START: begin
+          if (item_fire) begin
+            state_q   <= decided_q.status == STATUS_OK ? F_READ : F_END;
+            issue_q   <= '0;
+            receive_q <= '0;
+          end
+        end
+        F_READ: begin
+          if (ctx_req_valid && ctx_req_ready) issue_q <= issue_q + 1'b1;
+          if (ctx_rsp_valid) begin
+            receive_q <= receive_q + 1'b1;
+            if (receive_q == 3'(NumReadWords - 1)) state_q <= F_GRID;
+          end
+        end
+        F_GRID: state_q <= F_TILE;
+        F_TILE: state_q <= F_GEOMETRY;
+        F_GEOMETRY: if (geometry_done) state_q <= F_KEEP;
+        F_KEEP: if (keep_full[keep_select_q] && !keep_busy_q[keep_select_q]) state_q <= F_TILE_START;
+        F_TILE_START: if (item_fire) state_q <= F_PACKETS;
+        F_PACKETS: if (packets_done && (!packet_used || item_fire)) state_q <= F_TILE_END;
+        F_TILE_END: begin
+          if (item_fire) state_q <= (column_last_q && row_last_q) ? F_END : F_TILE;
+        end
+        F_END: if (item_fire) state_q <= F_WAIT;
+        F_WAIT: if (frame_end) state_q <= F_IDLE;
+        default: state_q <= F_IDLE;
+      endcase
+    end
+  end
+
+  assign decided_ready = rst_n && state_q == F_IDLE;
+  assign frame_active = state_q != F_IDLE;
+  assign frame = '{channel: decided_q.channel, context_id: decided_q.context_id};
+
+  always_ff @(posedge clk) begin
+    if (decided_valid && decided_ready) decided_q <= decided;
+  end
+
+  // Frame-context words 0 to 4
+  assign ctx_req_valid = rst_n && state_q == F_READ && issue_q < 3'(NumReadWords);
+  assign ctx_req_channel = decided_q.channel;
+  assign ctx_req_context = decided_q.context_id;
+  assign ctx_req_word = ContextWordW'(issue_q);
+
+  always_ff @(posedge clk) begin
+    if (state_q == F_READ && ctx_rsp_valid) begin
+      case (receive_q)
+        3'd0: format_word_q <= ctx_rsp_data;
+        3'd1: begin
+          frame_width_q  <= ctx_rsp_data[RegCfgFrameSizeWidthLsb+:CoordW];
+          frame_height_q <= ctx_rsp_data[RegCfgFrameSizeHeightLsb+:CoordW];
+        end
+        3'd2: begin
+          tile_width_q  <= ctx_rsp_data[RegCfgTileSizeWidthLsb+:TileWidthW];
+          tile_height_q <= ctx_rsp_data[RegCfgTileSizeHeightLsb+:TileHeightW];
+        end
+        3'd3: begin
+          image_x_q <= ctx_rsp_data[RegCfgImageOffsetXLsb+:12];
+          image_y_q <= ctx_rsp_data[RegCfgImageOffsetYLsb+:12];
+        end
+        default: begin
+          tile_x_q <= ctx_rsp_data[RegCfgTileOffsetXLsb+:12];
+          tile_y_q <= ctx_rsp_data[RegCfgTileOffsetYLsb+:12];
+        end
+      endcase
+    end
+  end
+
+  assign format = format_e'(format_word_q[RegCfgFormatFormatLsb+:RegCfgFormatFormatWidth]);
+  assign levels = format_word_q[RegCfgFormatLevelsLsb+:RegCfgFormatLevelsWidth];
+  assign block_32 = format_word_q[RegCfgFormatBlock32Lsb];
+  assign last_layer = format_word_q[RegCfgFormatLayersM1Lsb+:RegCfgFormatLayersM1Width];
+  assign order = format_word_q[RegCfgFormatOrderLsb+:RegCfgFormatOrderWidth];
+
+  // Tile grid, raster order
+  assign image_x1 = GridW'(image_x_q) + GridW'(frame_width_q);
+  assign image_y1 = GridW'(image_y_q) + GridW'(frame_height_q);
+  assign column_end = column_q + GridW'(tile_width_q);
+  assign row_end = row_q + GridW'(tile_height_q);
+
+  always_ff @(posedge clk) begin
+    if (state_q == F_GRID) begin
+      column_q     <= GridW'(tile_x_q);
+      row_q        <= GridW'(tile_y_q);
+      tile_index_q <= '0;
+      tile_base_q  <= decided_q.coded_base;
+    end else if (state_q == F_TILE_END && item_fire) begin
+      tile_index_q <= tile_index_q + 1'b1;
+      tile_base_q  <= tile_base_q + tile_bytes(tile_blocks, block_32);
+      if (column_last_q) begin
+        column_q <= GridW'(tile_x_q);
+        row_q    <= row_end;
+      end else begin
+        column_q <= column_end;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == F_TILE) begin
+      tx0_q         <= CoordW'(column_q > GridW'(image_x_q) ? column_q : GridW'(image_x_q));
+      ty0_q         <= CoordW'(row_q > GridW'(image_y_q) ? row_q : GridW'(image_y_q));
+      tx1_q         <= CoordW'(column_end >= image_x1 ? image_x1 : column_end);
+      ty1_q         <= CoordW'(row_end >= image_y1 ? image_y1 : row_end);
+      column_last_q <= column_end >= image_x1;
+      row_last_q    <= row_end >= image_y1;
+    end
+  end
+
+  // The kept counts of a tile sit in the buffer after the previous tile's.
+  // A buffer stays busy from its tile's start until both paths release it,
+  // because until then it is full with that tile and not yet with the next.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      keep_select_q <= 1'b0;
+      keep_busy_q   <= '0;
+    end else begin
+      if (state_q == F_TILE_END && item_fire) keep_select_q <= !keep_select_q;
+      for (int b = 0; b < 2; b++) begin
+        if (keep_release[b]) begin
+          keep_busy_q[b] <= 1'b0;
+        end else if (state_q == F_TILE_START && item_fire && keep_select_q == 1'(b)) begin
+          keep_busy_q[b] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign geometry_start = state_q == F_TILE;
+
+  fj_t2_geometry u_geometry (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .start          (geometry_start),
+      .x0             (tx0_q),
+      .y0             (ty0_q),
+      .x1             (tx1_q),
+      .y1             (ty1_q),
+      .format         (format),
+      .levels         (levels),
+      .block_32       (block_32),
+      .done           (geometry_done),
+      .grids          (grids),
+      .resolution_used(resolution_used),
+      .blocks         (tile_blocks)
+  );
+
+  // Progression loops
+  always_comb begin
+    case (order)
+      3'd0:    loop_kind = {LOOP_LAYER, LOOP_RESOLUTION, LOOP_COMPONENT};
+      3'd1:    loop_kind = {LOOP_RESOLUTION, LOOP_LAYER, LOOP_COMPONENT};
+      3'd2:    loop_kind = {LOOP_RESOLUTION, LOOP_COMPONENT, LOOP_LAYER};
+      default: loop_kind = {LOOP_COMPONENT, LOOP_RESOLUTION, LOOP_LAYER};
+    endcase
+    for (int i = 0; i < 3; i++) begin
+      case (loop_kind[i])
+        LOOP_LAYER:      loop_limit[i] = 3'(last_layer);
+        LOOP_RESOLUTION: loop_limit[i] = 3'(levels);
+        default:         loop_limit[i] = format == FORMAT_MONO ? 3'd0 : 3'(NumComponents - 1);
+      endcase
+      loop_end[i] = loop_q[i] == loop_limit[i];
+    end
+    layer = '0;
+    resolution = '0;
+    component = '0;
+    for (int i = 0; i < 3; i++) begin
+      case (loop_kind[i])
+        LOOP_LAYER:      layer = LayerW'(loop_q[i]);
+        LOOP_RESOLUTION: resolution = LevelW'(loop_q[i]);
+        default:         component = ComponentW'(loop_q[i]);
+      endcase
+    end
+  end
+
+  // loop_q[2] is the outer loop, loop_q[0] the inner one
+  assign packets_done = loop_end == 3'b111;
+  assign packet_used  = resolution_used[component][resolution];
+
+  always_ff @(posedge clk) begin
+    if (state_q == F_TILE_START) begin
+      loop_q <= '0;
+    end else if (state_q == F_PACKETS && !packets_done && (!packet_used || item_fire)) begin
+      if (!loop_end[0]) begin
+        loop_q[0] <= loop_q[0] + 1'b1;
+      end else if (!loop_end[1]) begin
+        loop_q[0] <= '0;
+        loop_q[1] <= loop_q[1] + 1'b1;
+      end else begin
+        loop_q[0] <= '0;
+        loop_q[1] <= '0;
+        loop_q[2] <= loop_q[2] + 1'b1;
+      end
+    end
+  end
+
+  // Items
+  assign first_subband = SubbandIdW'(component) * SubbandIdW'(SubbandsPerComponent) +
+      (resolution == '0 ? '0 : SubbandIdW'(3) * SubbandIdW'(resolution - 1'b1) + 1'b1);
+
+  always_comb begin
+    item_valid = 1'b0;
+    item_to_body = 1'b0;
+    item = '0;
+    item.channel = decided_q.channel;
+    item.context_id = decided_q.context_id;
+    item.tile_index = tile_index_q;
+    item.status = decided_q.status;
+    item.coder_overflow = decided_q.coder_overflow;
+    item.clip = decided_q.clip;
+    item.layer = layer;
+    item.last_layer = last_layer;
+    item.keep_buffer = keep_select_q;
+    item.tile_base = tile_base_q;
+    item.band_count = resolution == '0 ? 2'd1 : 2'd3;
+    for (int b = 0; b < NumBands; b++) begin
+      item.bands[b] = grids[first_subband+SubbandIdW'(b)];
+    end
+    case (state_q)
+      F_START: begin
+        item_valid = 1'b1;
+        item.kind  = ITEM_FRAME_START;
+      end
+      F_TILE_START: begin
+        item_valid = 1'b1;
+        item.kind  = ITEM_TILE_START;
+      end
+      F_PACKETS: begin
+        item_valid   = packet_used;
+        item_to_body = 1'b1;
+        item.kind    = ITEM_PACKET;
+      end
+      F_TILE_END: begin
+        item_valid   = 1'b1;
+        item_to_body = 1'b1;
+        item.kind    = ITEM_TILE_END;
+      end
+      F_END: begin
+        item_valid = 1'b1;
+        item.kind  = ITEM_FRAME_END;
+      end
+      default: ;
+    endcase
+  end
+
+endmodule

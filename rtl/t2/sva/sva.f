@@ -1,0 +1,2 @@
+rtl/t2/sva/fj_t2_chk.sv
+rtl/t2/sva/fj_t2_bind.sv
