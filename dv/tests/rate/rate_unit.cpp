@@ -1,0 +1,659 @@
+// fj_rate on fj_mem against the allotment model: decisions, kept passes and feedback
+#include <algorithm>
+#include <cinttypes>
+#include <cstdint>
+#include <cstdio>
+#include <deque>
+#include <string>
+#include <vector>
+
+#include "Vfj_rate_tb.h"
+#include "axi_mem.h"
+#include "fj_model_codestream.h"
+#include "fj_model_encoder.h"
+#include "fj_model_frame.h"
+#include "fj_model_rate.h"
+#include "fj_model_t2.h"
+#include "sim.h"
+#include "verilated.h"
+
+namespace {
+
+using Top = Vfj_rate_tb;
+using fj::Rng;
+using fj::Tick;
+namespace model = fj::model;
+
+constexpr unsigned kStatusOk = 0;
+constexpr unsigned kStatusBudget = 2;
+constexpr unsigned kStatusAxi = 3;
+constexpr unsigned kContextLatency = 3;
+constexpr unsigned kSeqWord = 33;
+constexpr unsigned kRecordBytes = 512;
+
+struct Shape {
+  unsigned format = 0;  // 0 mono, 1 three components 4:4:4, 2 4:2:2
+  unsigned width = 64;
+  unsigned height = 64;
+  unsigned tile_width = 64;
+  unsigned tile_height = 64;
+  unsigned image_x = 0;
+  unsigned image_y = 0;
+  unsigned tile_x = 0;
+  unsigned tile_y = 0;
+  unsigned levels = 2;
+  bool block32 = false;
+  unsigned layers = 1;
+  bool filter97 = false;
+  std::array<uint8_t, 6> precincts{0xff, 0xff, 0xff, 0xff, 0xff, 0xff};
+};
+
+// Pass style of the random records
+// Every coded pass has at least one byte, so no record holds a zero length
+enum class Fill { kFull, kNoKeptEnd, kEmpty, kShortLength };
+
+struct Frame {
+  Shape shape;
+  model::EncoderConfig config;
+  uint32_t channel = 0;
+  uint32_t context = 0;
+  uint32_t sequence = 0;
+  uint32_t coded_base = 0;
+  uint32_t tiles = 0;
+  bool poisoned = false;
+  bool read_error = false;
+  int64_t fixed_bytes = 0;
+  std::vector<model::RateBlock> blocks;  // passes cut at the first clear kept bit
+  std::vector<uint32_t> tile_of;
+  std::vector<uint32_t> index_of;
+  std::vector<bool> tile_last;
+  std::vector<uint32_t> record_addr;
+  uint64_t coded_bytes = 0;
+  bool overflow = false;
+  model::RateResult result;
+  unsigned status = kStatusOk;
+  // progress
+  bool decided = false;
+  size_t keeps = 0;
+  bool fed_back = false;
+  uint64_t offered_cycle = 0;
+  uint64_t accepted_cycle = 0;
+  uint64_t done_cycle = 0;
+};
+
+model::EncoderConfig make_config(const Shape& s, uint32_t budget) {
+  model::EncoderConfig config;
+  config.set_format(s.format, 10, 0, s.levels, s.block32);
+  config.set_order(0, s.layers);
+  if (s.filter97) config.at(FJ_CFG_FORMAT) |= FJ_CFG_FORMAT_FILTER_MASK;
+  config.set_frame(s.width, s.height);
+  config.set_tile(s.tile_width, s.tile_height);
+  config.set_image_offset(s.image_x, s.image_y);
+  config.set_tile_offset(s.tile_x, s.tile_y);
+  uint32_t p0 = 0, p1 = 0;
+  for (int r = 0; r < 4; ++r) p0 |= uint32_t{s.precincts[r]} << (8 * r);
+  for (int r = 4; r < 6; ++r) p1 |= uint32_t{s.precincts[r]} << (8 * (r - 4));
+  config.at(FJ_CFG_PRECINCT0) = p0;
+  config.at(FJ_CFG_PRECINCT1) = p1;
+  config.set_budget(budget);
+  return config;
+}
+
+// Frame-context word w of a frame
+uint32_t context_word(const Frame& f, unsigned word) {
+  if (word == kSeqWord) return f.sequence;
+  if (word < model::kConfigWords) return f.config.words[word];
+  return 0;
+}
+
+void put32(std::vector<uint8_t>& bytes, size_t offset, uint32_t value) {
+  for (int i = 0; i < 4; ++i) bytes[offset + i] = static_cast<uint8_t>(value >> (8 * i));
+}
+
+// Blocks, records and the expected result of one frame
+void build_frame(Frame& f, Rng& rng, fj::AxiMem& memory, Fill fill, uint32_t budget, bool budget_from_cost) {
+  f.config = make_config(f.shape, budget);
+  const model::ImageGeometry image = model::config_geometry(f.config);
+  model::CodingParams coding;
+  coding.levels = static_cast<int>(f.shape.levels);
+  coding.block_log2 = f.shape.block32 ? 5 : 6;
+  model::PrecinctExponents exponents{};
+  for (int r = 0; r < 6; ++r) exponents[r] = f.shape.precincts[r];
+
+  model::CodestreamParams params;
+  params.image = image;
+  params.levels = coding.levels;
+  params.block_log2 = coding.block_log2;
+  params.layers = static_cast<int>(f.shape.layers);
+  params.reversible = !f.shape.filter97;
+  params.precincts = exponents;
+
+  const uint32_t per_block = kRecordBytes + 3u * (1u << (2 * coding.block_log2));
+  uint32_t tile_base = f.coded_base;
+  int64_t packets = 0;
+  f.tiles = static_cast<uint32_t>(image.tile_count());
+  for (int64_t t = 0; t < image.tile_count(); ++t) {
+    const model::TileGeometry geometry = model::tile_geometry(image, coding, t);
+    const model::TileLayout layout = model::tile_layout(image, geometry, coding.block_log2, exponents);
+    packets += static_cast<int64_t>(layout.precincts.size()) * params.layers;
+    for (size_t b = 0; b < layout.blocks.size(); ++b) {
+      model::RateBlock block;
+      block.tree_levels = layout.blocks[b].tree_levels;
+      block.first_of_precinct = layout.blocks[b].first_of_precinct;
+      block.zero_planes = static_cast<int>(rng.below(20));
+      const unsigned planes = fill == Fill::kEmpty && rng.chance(0.7) ? 0 : static_cast<unsigned>(rng.below(17));
+      unsigned count = planes == 0 ? 0 : 3 * planes - 2;
+      if (rng.chance(0.1)) count = static_cast<unsigned>(rng.below(47));
+      unsigned kept_end = count;
+      if ((fill == Fill::kNoKeptEnd || rng.chance(0.05)) && count > 0) kept_end = static_cast<unsigned>(rng.below(count));
+      const bool overflow = rng.chance(0.03);
+      f.overflow = f.overflow || overflow;
+
+      std::vector<uint8_t> record(kRecordBytes - 64, 0);
+      put32(record, 0, count | (planes & 31) << 6 | (block.zero_planes & 31) << 11 | (overflow ? 1u << 30 : 0) | 1u << 31);
+      put32(record, 8, static_cast<uint32_t>(b) | static_cast<uint32_t>(t) << 16);
+      int top = static_cast<int>(planes) - 1;
+      const double scale = std::exp2(rng.below(8));
+      for (unsigned k = 0; k < count; ++k) {
+        const int plane = std::max(0, k == 0 ? top : top - static_cast<int>((k + 2) / 3));
+        const unsigned type = k == 0 ? 0 : (k - 1) % 3 == 0 ? 1 : (k - 1) % 3 == 1 ? 2 : 0;
+        uint32_t length = 1 + static_cast<uint32_t>(rng.below(rng.chance(0.2) ? 60000 : 300) * scale / 16);
+        if (fill == Fill::kShortLength && rng.chance(0.3)) length = 1 + static_cast<uint32_t>(rng.below(3));
+        length = std::min<uint32_t>(length, 65535);
+        int64_t s = static_cast<int64_t>(rng.below(1 << 22)) - (rng.chance(0.15) ? (1 << 21) : 0);
+        if (rng.chance(0.05)) s = -static_cast<int64_t>(rng.below(1 << 23));
+        if (rng.chance(0.05)) s = (1 << 23) - 1;
+        if (rng.chance(0.05)) s = 0;
+        const bool kept = k < kept_end;
+        put32(record, 80 + 8 * k, length | (kept ? 1u << 16 : 0) | static_cast<uint32_t>(plane) << 17 | type << 22);
+        put32(record, 84 + 8 * k, static_cast<uint32_t>(static_cast<int32_t>(s)));
+        if (k < kept_end) block.passes.push_back(model::RatePass{length, s, plane});
+        if (k < kept_end) f.coded_bytes += length;
+      }
+      const uint32_t address = tile_base + kRecordBytes * static_cast<uint32_t>(b);
+      memory.load(address, record);
+      f.blocks.push_back(block);
+      f.tile_of.push_back(static_cast<uint32_t>(t));
+      f.index_of.push_back(static_cast<uint32_t>(b));
+      f.tile_last.push_back(b + 1 == layout.blocks.size());
+      f.record_addr.push_back(address);
+    }
+    tile_base += per_block * static_cast<uint32_t>(layout.blocks.size());
+  }
+  f.fixed_bytes = model::fixed_cost_bytes(params, image.tile_count(), packets);
+  if (budget_from_cost) {
+    // budget as a fraction of the full cost, from below the fixed costs up
+    int64_t full = 0, empty = 0;
+    for (const model::RateBlock& block : f.blocks) {
+      empty += model::empty_block_units(block, params.layers);
+      for (const model::RateGroup& g : model::hull_groups(block, params.layers, 0)) full += g.cost;
+    }
+    const int64_t total = f.fixed_bytes + (full + empty + 6) / 7;
+    const int64_t low = f.fixed_bytes - 20;
+    const int64_t pick = low + static_cast<int64_t>(rng.below(static_cast<uint64_t>(std::max<int64_t>(1, total + 10 - low))));
+    f.config.set_budget(static_cast<uint32_t>(std::max<int64_t>(0, pick)));
+  }
+  f.result = model::allot_frame(f.blocks, f.config.budget(), f.fixed_bytes, params.layers);
+  if (f.poisoned || f.read_error) f.status = kStatusAxi;
+  else if (f.result.budget_failed) f.status = kStatusBudget;
+  else f.status = kStatusOk;
+}
+
+// Frame-context reads with random ready, data ContextReadLatency cycles after the request
+class Context : public fj::Agent {
+ public:
+  Context(Top& top, Rng rng) : top_(top), rng_(rng) {}
+  void set_frames(std::deque<Frame*>* frames) { frames_ = frames; }
+  void drive(const Tick& tick) override {
+    top_.ctx_req_ready = !tick.in_reset && rng_.chance(0.7);
+    top_.ctx_rsp_valid = 0;
+    top_.ctx_rsp_data = 0;
+    if (!pending_.empty() && pending_.front().due == tick.cycle) {
+      top_.ctx_rsp_valid = 1;
+      top_.ctx_rsp_data = pending_.front().data;
+      pending_.pop_front();
+    }
+  }
+  void commit(const Tick& tick) override {
+    if (tick.in_reset || !top_.ctx_req_valid || !top_.ctx_req_ready) return;
+    uint32_t data = 0;
+    for (Frame* f : *frames_) {
+      if (f->channel == top_.ctx_req_channel && f->context == top_.ctx_req_context) data = context_word(*f, top_.ctx_req_word);
+    }
+    pending_.push_back({tick.cycle + kContextLatency, data});
+  }
+  void reset() override { pending_.clear(); }
+
+ private:
+  struct Response {
+    uint64_t due;
+    uint32_t data;
+  };
+  Top& top_;
+  Rng rng_;
+  std::deque<Frame*>* frames_ = nullptr;
+  std::deque<Response> pending_;
+};
+
+// Frame source and the checks of every output
+class Bench : public fj::Agent {
+ public:
+  Bench(Top& top, fj::Checker& checker, Rng rng) : top_(top), checker_(checker), rng_(rng) {}
+  std::deque<Frame*> queue;    // offered, in order
+  std::deque<Frame*> decided;  // waiting for keeps and feedback
+  double decided_stall = 0.3;
+  double keep_stall = 0.3;
+  bool present_now = false;
+  uint64_t cycle = 0;
+
+  void drive(const Tick& tick) override {
+    cycle = tick.cycle;
+    Frame* f = offered();
+    top_.coded_valid = f != nullptr && (!tick.in_reset || present_now);
+    if (f) {
+      top_.coded_channel = f->channel;
+      top_.coded_context = f->context;
+      top_.coded_tile_count = f->tiles;
+      top_.coded_base = f->coded_base;
+      top_.coded_poisoned = f->poisoned;
+      if (f->offered_cycle == UINT64_MAX) f->offered_cycle = tick.cycle;
+    }
+    top_.decided_ready = !tick.in_reset && !rng_.chance(decided_stall);
+    top_.keep_ready = !tick.in_reset && !rng_.chance(keep_stall);
+  }
+
+  void commit(const Tick& tick) override {
+    if (tick.in_reset) {
+      checker_.check(!top_.coded_ready, "frame_coded ready in reset");
+      return;
+    }
+    present_now = false;
+    Frame* f = offered();
+    if (f && top_.coded_valid && top_.coded_ready) {
+      f->accepted_cycle = tick.cycle;
+      next_offer_++;
+    }
+    if (top_.decided_valid && top_.decided_ready) on_decided();
+    if (top_.keep_valid && top_.keep_ready) on_keep();
+    if (top_.feedback_valid) on_feedback();
+    if (top_.poison_valid) on_poison();
+  }
+
+  void reset() override {
+    queue.clear();
+    decided.clear();
+    next_offer_ = 0;
+  }
+
+  void add(Frame* f) {
+    f->offered_cycle = UINT64_MAX;
+    queue.push_back(f);
+  }
+  bool idle() const {
+    for (const Frame* f : queue)
+      if (!f->fed_back) return false;
+    return true;
+  }
+  uint64_t decisions = 0;
+  uint64_t keeps = 0;
+  uint64_t poisons = 0;
+
+ private:
+  Frame* offered() { return next_offer_ < queue.size() ? queue[next_offer_] : nullptr; }
+
+  Frame* first_undecided() {
+    for (Frame* f : queue)
+      if (!f->decided) return f;
+    return nullptr;
+  }
+
+  void on_decided() {
+    Frame* f = first_undecided();
+    ++decisions;
+    if (!checker_.check(f != nullptr && f->accepted_cycle != 0, "decision without a frame")) return;
+    checker_.check(decided.empty() || decided.back()->keeps == expected_keeps(*decided.back()),
+                   "decision of a frame before the last frame's block keeps");
+    checker_.check(top_.decided_channel == f->channel && top_.decided_context == f->context,
+                   "decision for channel %u context %u, expected %u %u", top_.decided_channel, top_.decided_context,
+                   f->channel, f->context);
+    checker_.check(top_.decided_status == f->status, "frame seq %u: status %u, expected %u", f->sequence,
+                   top_.decided_status, f->status);
+    checker_.check(top_.decided_tile_count == f->tiles && top_.decided_coded_base == f->coded_base,
+                   "decision carries tile count %u base %08x", top_.decided_tile_count, top_.decided_coded_base);
+    const bool overflow = f->status == kStatusAxi && f->poisoned ? false : f->overflow;
+    if (!f->read_error)
+      checker_.check(top_.decided_coder_overflow == overflow, "frame seq %u: coder_overflow %u, expected %u",
+                     f->sequence, top_.decided_coder_overflow, overflow);
+    checker_.check(top_.decided_clip == 0, "clip set");
+    f->decided = true;
+    decided.push_back(f);
+  }
+
+  size_t expected_keeps(const Frame& f) const { return f.status == kStatusOk ? f.blocks.size() : 0; }
+
+  void on_keep() {
+    ++keeps;
+    Frame* f = nullptr;
+    for (Frame* d : decided)
+      if (d->keeps < expected_keeps(*d)) {
+        f = d;
+        break;
+      }
+    if (!checker_.check(f != nullptr, "block keep with no OK frame waiting")) return;
+    const size_t b = f->keeps++;
+    checker_.check(top_.keep_channel == f->channel && top_.keep_context == f->context, "keep of the wrong frame");
+    checker_.check(top_.keep_tile_index == f->tile_of[b] && top_.keep_block_index == f->index_of[b],
+                   "keep %zu: tile %u block %u, expected tile %u block %u", b, top_.keep_tile_index,
+                   top_.keep_block_index, f->tile_of[b], f->index_of[b]);
+    checker_.check(top_.keep_tile_last == f->tile_last[b], "keep %zu: tile_last %u", b, top_.keep_tile_last);
+    checker_.check(top_.keep_kept == static_cast<unsigned>(f->result.kept[b]),
+                   "frame seq %u block %zu (tile %u block %u, %zu passes): kept %u, expected %d", f->sequence, b,
+                   f->tile_of[b], f->index_of[b], f->blocks[b].passes.size(), top_.keep_kept, f->result.kept[b]);
+    if (top_.keep_kept != static_cast<unsigned>(f->result.kept[b]) && reported_++ < 3) {
+      int64_t above = 0, at = 0;
+      for (const model::RateGroup& g : f->result.groups) {
+        if (model::slope_bin(g.slope) > f->result.cut_bin) above += g.cost;
+        if (model::slope_bin(g.slope) == f->result.cut_bin) at += g.cost;
+      }
+      std::printf("  cut bin %d (above %lld, at %lld) allotment %lld full %lld used %lld:", f->result.cut_bin,
+                  static_cast<long long>(above), static_cast<long long>(at), static_cast<long long>(f->result.allotment),
+                  static_cast<long long>(f->result.full_cost), static_cast<long long>(f->result.used));
+      for (const model::RateGroup& g : model::hull_groups(f->blocks[b], static_cast<int>(f->shape.layers), 0))
+        std::printf(" [%d,%d) bin %d cost %lld", g.first_pass, g.end_pass, model::slope_bin(g.slope),
+                    static_cast<long long>(g.cost));
+      std::printf("\n");
+    }
+  }
+  int reported_ = 0;
+
+  void on_feedback() {
+    Frame* f = nullptr;
+    for (Frame* d : decided)
+      if (!d->fed_back) {
+        f = d;
+        break;
+      }
+    if (!checker_.check(f != nullptr, "feedback without a decided frame")) return;
+    checker_.check(f->keeps == expected_keeps(*f), "feedback before the frame's last block keep");
+    checker_.check(top_.feedback_channel == f->channel && top_.feedback_sequence == f->sequence,
+                   "feedback of channel %u seq %u, expected %u %u", top_.feedback_channel, top_.feedback_sequence,
+                   f->channel, f->sequence);
+    checker_.check(top_.feedback_status == f->status, "feedback status %u, expected %u", top_.feedback_status, f->status);
+    uint64_t coded = f->status == kStatusAxi ? 0 : static_cast<uint64_t>(f->fixed_bytes) + f->coded_bytes;
+    uint64_t final_bytes = 0;
+    if (f->status == kStatusOk) {
+      final_bytes = static_cast<uint64_t>(f->fixed_bytes) +
+                    static_cast<uint64_t>((f->result.empty_units + f->result.used + 6) / 7);
+      checker_.check(final_bytes <= f->config.budget(), "model: final bytes %" PRIu64 " above the budget", final_bytes);
+    }
+    checker_.check(top_.feedback_coded_bytes == coded, "frame seq %u: coded_bytes %u, expected %" PRIu64, f->sequence,
+                   top_.feedback_coded_bytes, coded);
+    checker_.check(top_.feedback_final_bytes == final_bytes, "frame seq %u: final_bytes %u, expected %" PRIu64,
+                   f->sequence, top_.feedback_final_bytes, final_bytes);
+    f->fed_back = true;
+    f->done_cycle = cycle;
+  }
+
+  void on_poison() {
+    ++poisons;
+    Frame* f = decided.empty() ? nullptr : decided.back();
+    checker_.check(f != nullptr && f->read_error, "poison pulse for a frame without a read error");
+    if (f) checker_.check(top_.poison_channel == f->channel && top_.poison_context == f->context, "poison of the wrong frame");
+  }
+
+  Top& top_;
+  fj::Checker& checker_;
+  Rng rng_;
+  size_t next_offer_ = 0;
+};
+
+struct Harness {
+  fj::Sim<Top>& sim;
+  fj::AxiMem& memory;
+  Context& context;
+  Bench& bench;
+  Rng rng;
+  std::deque<std::unique_ptr<Frame>> frames;
+  std::deque<Frame*> live;
+  uint32_t next_base = 0x100000;
+  uint32_t sequence = 0;
+  uint64_t blocks_decided = 0;
+  uint64_t cycles_deciding = 0;
+
+  Frame* frame(const Shape& shape, Fill fill, uint32_t budget, bool from_cost, bool poisoned = false,
+               bool read_error = false) {
+    frames.emplace_back(new Frame);
+    Frame* f = frames.back().get();
+    f->shape = shape;
+    // The context agent answers by channel and context, so no two frames of a run may share them
+    std::vector<uint32_t> free_pairs;
+    for (uint32_t pair = 0; pair < 16; ++pair) {
+      bool used = false;
+      for (Frame* other : live) used = used || (other->channel == pair / 2 && other->context == pair % 2);
+      if (!used) free_pairs.push_back(pair);
+    }
+    sim.check(!free_pairs.empty(), "more than 16 frames in one run");
+    const uint32_t pair = free_pairs.empty() ? 0 : free_pairs[rng.below(free_pairs.size())];
+    f->channel = pair / 2;
+    f->context = pair % 2;
+    f->sequence = sequence++;
+    f->coded_base = next_base;
+    f->poisoned = poisoned;
+    f->read_error = read_error;
+    build_frame(*f, rng, memory, fill, budget, from_cost);
+    next_base += static_cast<uint32_t>(f->blocks.size()) * 12800 + 4096;
+    if (next_base > 0x30000000) next_base = 0x100000;
+    if (read_error && !f->blocks.empty()) {
+      const size_t b = rng.below(f->blocks.size());
+      memory.config().errors.push_back({f->record_addr[b], 16, rng.chance(0.5) ? fj::kAxiSlvErr : fj::kAxiDecErr, true, false});
+    }
+    live.push_back(f);
+    bench.add(f);
+    return f;
+  }
+
+  bool run(const char* what) {
+    const uint64_t start = sim.cycle();
+    const bool ok = sim.run_until([&] { return bench.idle(); });
+    if (!ok) {
+      sim.error("%s: frames not finished", what);
+      return false;
+    }
+    size_t blocks = 0;
+    for (Frame* f : live) blocks += f->status == kStatusOk ? f->blocks.size() : 0;
+    blocks_decided += blocks;
+    cycles_deciding += sim.cycle() - start;
+    std::printf("rate: %s: %zu frames, %zu blocks kept, %" PRIu64 " cycles\n", what, live.size(), blocks,
+                sim.cycle() - start);
+    live.clear();
+    bench.queue.clear();
+    bench.decided.clear();
+    bench.reset();
+    memory.config().errors.clear();
+    return true;
+  }
+};
+
+// Code-blocks of a frame of this shape, over every tile
+size_t block_count(const Shape& s) {
+  const model::EncoderConfig config = make_config(s, 0);
+  const model::ImageGeometry image = model::config_geometry(config);
+  model::CodingParams coding;
+  coding.levels = static_cast<int>(s.levels);
+  coding.block_log2 = s.block32 ? 5 : 6;
+  model::PrecinctExponents exponents{};
+  for (int r = 0; r < 6; ++r) exponents[r] = s.precincts[r];
+  size_t blocks = 0;
+  for (int64_t t = 0; t < image.tile_count(); ++t) {
+    const model::TileGeometry geometry = model::tile_geometry(image, coding, t);
+    blocks += model::tile_layout(image, geometry, coding.block_log2, exponents).blocks.size();
+  }
+  return blocks;
+}
+
+Shape random_shape_once(Rng& rng, bool small) {
+  Shape s;
+  s.format = static_cast<unsigned>(rng.below(3));
+  s.levels = static_cast<unsigned>(rng.below(6));
+  s.block32 = rng.chance(0.5);
+  s.layers = 1 + static_cast<unsigned>(rng.below(4));
+  s.filter97 = rng.chance(0.3);
+  const unsigned max_side = small ? 80 : 300;
+  s.width = 8 + static_cast<unsigned>(rng.below(max_side));
+  s.height = 8 + static_cast<unsigned>(rng.below(max_side / 2));
+  s.image_x = rng.chance(0.5) ? static_cast<unsigned>(rng.below(40)) : 0;
+  s.image_y = rng.chance(0.5) ? static_cast<unsigned>(rng.below(40)) : 0;
+  s.tile_x = s.image_x ? static_cast<unsigned>(rng.below(s.image_x + 1)) : 0;
+  s.tile_y = s.image_y ? static_cast<unsigned>(rng.below(s.image_y + 1)) : 0;
+  s.tile_width = rng.chance(0.5) ? s.width + s.image_x : 16 + static_cast<unsigned>(rng.below(std::min(1000u, s.width + 20)));
+  s.tile_height = rng.chance(0.5) ? s.height + s.image_y : 16 + static_cast<unsigned>(rng.below(s.height + 20));
+  // the first tile must reach the image
+  if (s.tile_x + s.tile_width <= s.image_x) s.tile_width = s.image_x - s.tile_x + 1 + s.tile_width;
+  if (s.tile_y + s.tile_height <= s.image_y) s.tile_height = s.image_y - s.tile_y + 1 + s.tile_height;
+  // at most about four tiles a side, so a frame stays within a few thousand blocks
+  s.tile_width = std::max(s.tile_width, (s.width + s.image_x - s.tile_x + 3) / 4);
+  s.tile_height = std::max(s.tile_height, (s.height + s.image_y - s.tile_y + 3) / 4);
+  s.tile_width = std::min(s.tile_width, 1024u);
+  s.tile_height = std::min(s.tile_height, 2048u);
+  if (rng.chance(0.4)) {
+    for (unsigned r = 0; r < 6; ++r) {
+      const unsigned low = r == 0 ? 0 : 1;
+      const unsigned x = low + static_cast<unsigned>(rng.below(8 - low));
+      const unsigned y = low + static_cast<unsigned>(rng.below(8 - low));
+      s.precincts[r] = static_cast<uint8_t>(x | y << 4);
+    }
+  }
+  return s;
+}
+
+// Small precincts make blocks of a few samples, so shapes are drawn again until the frame
+// keeps to a few thousand blocks and the run to its cycle budget
+Shape random_shape(Rng& rng, bool small) {
+  const size_t limit = small ? 400 : 2500;
+  for (;;) {
+    const Shape s = random_shape_once(rng, small);
+    if (block_count(s) <= limit) return s;
+  }
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  fj::Sim<Top> sim("rate_unit", argc, argv, 3000000);
+  Top& top = sim.top();
+  Rng& rng = sim.rng();
+  uint64_t short_run = 0;
+  sim.plusarg("short", short_run);
+
+  fj::AxiMemConfig config;
+  config.max_latency = short_run ? 60 : 400;
+  config.reorder_ids = true;
+  fj::AxiMem memory(FJ_AXI_PORTS(top), sim.checker(), rng.fork(1), config);
+  Context context(top, rng.fork(2));
+  Bench bench(top, sim.checker(), rng.fork(3));
+  Harness h{sim, memory, context, bench, rng.fork(4)};
+  context.set_frames(&h.live);
+  sim.add(context);
+  sim.add(bench);
+  sim.add(memory);
+  sim.reset(10);
+
+  // One small frame, a reset while a frame is read, and a frame offered in the
+  // first cycle after the reset
+  const auto reset_phase = [&](bool small) {
+    Shape shape = random_shape(h.rng, true);
+    h.frame(shape, Fill::kFull, 1u << 30, false);
+    h.frame(random_shape(h.rng, small), Fill::kFull, 0, true);
+    sim.step(50 + h.rng.below(small ? 300 : 2000));
+    std::printf("rate: reset at cycle %" PRIu64 "\n", sim.cycle());
+    sim.assert_reset();
+    sim.step(3 + h.rng.below(8));
+    h.live.clear();
+    memory.config().errors.clear();
+    Frame* after = h.frame(random_shape(h.rng, true), Fill::kFull, 0, true);
+    bench.present_now = true;
+    sim.release_reset();
+    const uint64_t first_cycle = sim.cycle();
+    if (!h.run("after a reset in mid-frame")) return false;
+    sim.check(after->offered_cycle == first_cycle - 1 || after->offered_cycle == first_cycle,
+              "the frame after reset was offered in cycle %" PRIu64 ", not %" PRIu64, after->offered_cycle, first_cycle);
+    return true;
+  };
+
+  Shape first;
+  first.format = 0;
+  first.width = 40;
+  first.height = 30;
+  first.tile_width = 40;
+  first.tile_height = 30;
+  first.levels = 1;
+  h.frame(first, Fill::kFull, 1u << 30, false);
+  if (!h.run("small frame")) return sim.finish();
+  if (short_run) {
+    reset_phase(true);
+    return sim.finish();
+  }
+
+  // Budget above the full cost: nothing is trimmed
+  for (int i = 0; i < 3; ++i) h.frame(random_shape(h.rng, false), Fill::kFull, 0x7fffffffu, false);
+  if (!h.run("lossless budgets")) return sim.finish();
+
+  // A sweep of budgets over one geometry, from below the fixed costs to the full cost
+  {
+    Shape shape = random_shape(h.rng, false);
+    shape.format = 1;
+    shape.levels = 3;
+    for (int i = 0; i < 8; ++i) h.frame(shape, Fill::kFull, 0, true);
+    if (!h.run("budget sweep")) return sim.finish();
+  }
+
+  // Random shapes: tiles, block sizes, levels, precincts, empty blocks, early kept ends
+  const Fill fills[] = {Fill::kFull, Fill::kNoKeptEnd, Fill::kEmpty, Fill::kShortLength};
+  for (int round = 0; round < 6; ++round) {
+    bench.decided_stall = 0.1 * static_cast<double>(h.rng.below(8));
+    bench.keep_stall = 0.1 * static_cast<double>(h.rng.below(8));
+    memory.config().max_latency = 50 + static_cast<unsigned>(h.rng.below(351));
+    for (int i = 0; i < 3; ++i) h.frame(random_shape(h.rng, false), fills[h.rng.below(4)], 0, true);
+    if (!h.run("random shapes")) return sim.finish();
+  }
+
+  // Throughput: one trimmed frame of full blocks at the worst-case latency
+  {
+    Shape shape;
+    shape.format = 1;
+    shape.width = 320;
+    shape.height = 192;
+    shape.tile_width = 320;
+    shape.tile_height = 192;
+    shape.levels = 2;
+    shape.block32 = true;
+    bench.decided_stall = 0;
+    bench.keep_stall = 0;
+    memory.config().min_latency = 400;
+    memory.config().max_latency = 400;
+    Frame* f = h.frame(shape, Fill::kFull, 0, false);
+    const int64_t low = f->result.fixed_bytes + f->result.empty_units / 7 + 1;
+    const int64_t full = f->fixed_bytes + static_cast<int64_t>(f->coded_bytes);
+    f->config.set_budget(static_cast<uint32_t>(low + (full - low) / 2));
+    f->result = model::allot_frame(f->blocks, f->config.budget(), f->fixed_bytes, static_cast<int>(shape.layers));
+    f->status = f->result.budget_failed ? kStatusBudget : kStatusOk;
+    sim.check(f->result.trimmed && !f->result.budget_failed, "the throughput frame is not trimmed");
+    const uint64_t start = sim.cycle();
+    if (!h.run("throughput")) return sim.finish();
+    std::printf("rate: %.1f cycles per block over both reads at a latency of 400 cycles\n",
+                static_cast<double>(sim.cycle() - start) / static_cast<double>(f->blocks.size()));
+    memory.config().min_latency = 1;
+  }
+
+  // Poisoned frames and read errors
+  h.frame(random_shape(h.rng, true), Fill::kFull, 0, true, true, false);
+  h.frame(random_shape(h.rng, true), Fill::kFull, 0, true, false, true);
+  h.frame(random_shape(h.rng, true), Fill::kFull, 0, true);
+  if (!h.run("errors")) return sim.finish();
+
+  reset_phase(false);
+
+  if (h.blocks_decided > 0)
+    std::printf("rate: %" PRIu64 " blocks decided in %" PRIu64 " cycles\n", h.blocks_decided, h.cycles_deciding);
+  return sim.finish();
+}

@@ -1,0 +1,625 @@
+// Per-frame budget enforcement. Once every block of a frame is coded, we read
+// the frame context, walk the frame's blocks and read their records twice.
+// The first read builds each block's convex hull and a cost histogram over
+// the slope bins, which together with the fixed costs gives the allotment,
+// the frame's status and the cut bin. The second read rebuilds the hulls,
+// keeps the groups above the cut bin and fills the cut bin in frame order,
+// and sends the kept pass count of every block to the packet builder.
+module fj_rate
+  import fj_pkg::*;
+  import fj_regs_pkg::*;
+  import fj_rate_pkg::*;
+(
+    input logic               clk,
+    input logic               rst_n,
+          fj_stream_if.dst    frame_coded,
+          fj_ctx_rd_if.reader ctx_rd,
+          fj_mem_rd_if.client mem_rd,
+          fj_stream_if.src    frame_decided,
+          fj_stream_if.src    block_keep,
+          fj_pulse_if.src     feedback,
+          fj_pulse_if.src     poison
+);
+
+  localparam int unsigned NumReadWords = 9;
+  localparam int unsigned ReadIndexW = 4;
+  localparam int unsigned KeepDepth = 16;
+  localparam int unsigned RemainingHighW = AllotW - 32;
+  localparam int unsigned KeepCountW = $clog2(KeepDepth + 1);
+  localparam int unsigned BytesW = 40;
+  localparam int unsigned DivideW = CostW + 2;
+  localparam int unsigned DivideStepW = 6;
+
+  typedef enum logic [3:0] {
+    T_IDLE,
+    T_CONTEXT,
+    T_SETUP,
+    T_READ1,
+    T_PACKETS,
+    T_FIXED,
+    T_MARGIN,
+    T_ALLOT,
+    T_CHECK,
+    T_SEARCH,
+    T_DECIDE,
+    T_READ2,
+    T_DIVIDE,
+    T_FEEDBACK
+  } rate_state_e;
+
+  rate_state_e                               state_q;
+
+  // Frame
+  frame_coded_t                              frame_q;
+  logic                                      ready_q;
+  logic                                      accept;
+
+  // Frame context
+  logic            [    ReadIndexW-1:0]      issue_q;
+  logic            [    ReadIndexW-1:0]      receive_q;
+  logic            [              31:0]      format_word_q;
+  logic            [        CoordW-1:0]      frame_width_q;
+  logic            [        CoordW-1:0]      frame_height_q;
+  logic            [    TileWidthW-1:0]      tile_width_q;
+  logic            [   TileHeightW-1:0]      tile_height_q;
+  logic            [              11:0]      image_x_q;
+  logic            [              11:0]      image_y_q;
+  logic            [              11:0]      tile_x_q;
+  logic            [              11:0]      tile_y_q;
+  logic            [       MaxLevels:0][7:0] precincts_q;
+  logic            [              31:0]      budget_q;
+  logic            [              31:0]      sequence_q;
+
+  // Decoded configuration
+  format_e                                   format;
+  filter_e                                   filter;
+  logic            [        LevelW-1:0]      levels;
+  logic                                      block_32;
+  logic            [        LayerW-1:0]      layers_m1;
+  logic                                      precincts_coded;
+
+  // Walk and reads
+  logic                                      geometry_start;
+  logic                                      walk_valid;
+  logic                                      walk_ready;
+  rate_block_t                               walk_block;
+  logic            [         CostW-1:0]      empty_units;
+  logic            [              31:0]      precinct_count;
+  logic            [    TileIndexW-1:0]      tile_count;
+  logic                                      item_valid;
+  logic                                      item_ready;
+  pass_item_t                                item;
+
+  // Hull groups
+  logic                                      trimmed_q;
+  logic                                      trimmed;
+  logic                                      walk_allow;
+  logic                                      group_valid;
+  logic                                      group_has;
+  logic                                      group_final;
+  rate_group_t                               group;
+  // The walk block's record address and the last pass entry are not needed
+  // once the block is walked
+  /* verilator lint_off UNUSEDSIGNAL */
+  pass_item_t                                info;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic            [         PassW-1:0]      info_passes;
+  logic            [       LenSumW-1:0]      info_length;
+  logic                                      frame_end;
+
+  // Frame totals
+  logic            [         CostW-1:0]      full_cost_q;
+  logic            [        BytesW-1:0]      coded_length_q;
+  logic                                      overflow_q;
+  logic                                      error_q;
+
+  // Costs and decision
+  logic            [        BytesW-1:0]      main_bytes_q;
+  logic            [        BytesW-1:0]      packets_q;
+  logic            [        BytesW-1:0]      tile_bytes_q;
+  logic            [        BytesW-1:0]      fixed_q;
+  logic signed     [        AllotW-1:0]      margin_q;
+  logic signed     [        AllotW-1:0]      allotment_q;
+  status_e                                   status_q;
+  logic                                      read_error_q;
+  logic                                      late_error;
+  logic                                      late_error_q;
+  status_e                                   feedback_status;
+  logic                                      search;
+  logic                                      cut_found;
+  logic            [          BinW-1:0]      cut_bin;
+  logic            [         CostW-1:0]      cut_above;
+  logic            [          BinW-1:0]      cut_bin_q;
+  logic            [RemainingHighW-1:0]      remaining_high_q;
+  logic            [              31:0]      remaining_low_q;
+  logic                                      stopped_q;
+  logic            [         PassW-1:0]      kept_q;
+  logic            [         PassW-1:0]      kept_next;
+  logic                                      stop_next;
+  logic                                      fill_next;
+  logic            [              32:0]      fill_low;
+  logic signed     [        AllotW-1:0]      remaining_start;
+
+  // Outputs
+  frame_decision_t                           decision;
+  frame_ref_t                                poison_q;
+  block_keep_t                               keep_out;
+  logic                                      keep_out_valid;
+  logic                                      decided_valid_q;
+  logic                                      keep_in_valid;
+  block_keep_t                               keep_in;
+  logic            [    KeepCountW-1:0]      keep_count;
+  logic                                      keep_empty;
+  // The keep queue has room for every block the walk can finish, so its
+  // input ready and fill flags are not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                      keep_in_ready;
+  logic                                      keep_full;
+  logic                                      keep_almost_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                      feedback_valid_q;
+  rate_feedback_t                            feedback_q;
+  logic                                      poison_valid_q;
+
+  // Division of the kept units by seven, rounded up
+  logic            [       DivideW-1:0]      dividend_q;
+  // The quotient's top bit and the remainder's top bit stay zero, because
+  // the kept units fit CostW + 1 bits and the remainder is below seven
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic            [       DivideW-1:0]      quotient_q;
+  logic            [               3:0]      remainder_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic            [   DivideStepW-1:0]      divide_step_q;
+  logic            [               3:0]      remainder_shift;
+
+  assign accept = frame_coded.valid && ready_q;
+  assign frame_end = group_valid && group_final && info.block.frame_last;
+
+  // Control
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_q <= T_IDLE;
+    end else begin
+      case (state_q)
+        T_IDLE: if (accept) state_q <= T_CONTEXT;
+        T_CONTEXT:
+        if (ctx_rd.rsp_valid && receive_q == ReadIndexW'(NumReadWords - 1)) state_q <= T_SETUP;
+        T_SETUP: state_q <= frame_q.poisoned ? T_CHECK : T_READ1;
+        T_READ1: if (frame_end) state_q <= T_PACKETS;
+        T_PACKETS: state_q <= T_FIXED;
+        T_FIXED: state_q <= T_MARGIN;
+        T_MARGIN: state_q <= T_ALLOT;
+        T_ALLOT: state_q <= T_CHECK;
+        T_CHECK: begin
+          if (frame_q.poisoned || error_q || allotment_q < 0 || !trimmed) state_q <= T_DECIDE;
+          else state_q <= T_SEARCH;
+        end
+        T_SEARCH: if (cut_found) state_q <= T_DECIDE;
+        T_DECIDE: begin
+          if (frame_decided.ready) state_q <= status_q == STATUS_OK ? T_READ2 : T_FEEDBACK;
+        end
+        T_READ2: if (frame_end) state_q <= T_DIVIDE;
+        T_DIVIDE: if (divide_step_q == DivideStepW'(DivideW)) state_q <= T_FEEDBACK;
+        T_FEEDBACK: if (keep_empty) state_q <= T_IDLE;
+        default: state_q <= T_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= state_q == T_IDLE && !accept;
+    end
+  end
+
+  // Valid and ready outputs are gated with the reset, so they are low in
+  // its first cycle too
+  assign frame_coded.ready = rst_n && ready_q;
+
+  always_ff @(posedge clk) begin
+    if (accept) frame_q <= frame_coded_t'(frame_coded.data);
+  end
+
+  // Frame-context reads
+  function automatic logic [ContextWordW-1:0] read_word(input logic [ReadIndexW-1:0] index);
+    case (index)
+      4'd0:    read_word = FcFormat;
+      4'd1:    read_word = FcFrameSize;
+      4'd2:    read_word = FcTileSize;
+      4'd3:    read_word = FcImageOffset;
+      4'd4:    read_word = FcTileOffset;
+      4'd5:    read_word = FcPrecinct0;
+      4'd6:    read_word = FcPrecinct1;
+      4'd7:    read_word = FcBudget;
+      default: read_word = FcSeq;
+    endcase
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || state_q == T_IDLE) begin
+      issue_q   <= '0;
+      receive_q <= '0;
+    end else if (state_q == T_CONTEXT) begin
+      if (ctx_rd.req_valid && ctx_rd.req_ready) issue_q <= issue_q + 1'b1;
+      if (ctx_rd.rsp_valid) receive_q <= receive_q + 1'b1;
+    end
+  end
+
+  assign ctx_rd.req_valid   = rst_n && state_q == T_CONTEXT && issue_q < ReadIndexW'(NumReadWords);
+  assign ctx_rd.req_channel = frame_q.channel;
+  assign ctx_rd.req_context = frame_q.context_id;
+  assign ctx_rd.req_word    = read_word(issue_q);
+
+  always_ff @(posedge clk) begin
+    if (state_q == T_CONTEXT && ctx_rd.rsp_valid) begin
+      case (receive_q)
+        4'd0: format_word_q <= ctx_rd.rsp_data;
+        4'd1: begin
+          frame_width_q  <= ctx_rd.rsp_data[RegCfgFrameSizeWidthLsb+:CoordW];
+          frame_height_q <= ctx_rd.rsp_data[RegCfgFrameSizeHeightLsb+:CoordW];
+        end
+        4'd2: begin
+          tile_width_q  <= ctx_rd.rsp_data[RegCfgTileSizeWidthLsb+:TileWidthW];
+          tile_height_q <= ctx_rd.rsp_data[RegCfgTileSizeHeightLsb+:TileHeightW];
+        end
+        4'd3: begin
+          image_x_q <= ctx_rd.rsp_data[RegCfgImageOffsetXLsb+:12];
+          image_y_q <= ctx_rd.rsp_data[RegCfgImageOffsetYLsb+:12];
+        end
+        4'd4: begin
+          tile_x_q <= ctx_rd.rsp_data[RegCfgTileOffsetXLsb+:12];
+          tile_y_q <= ctx_rd.rsp_data[RegCfgTileOffsetYLsb+:12];
+        end
+        4'd5: precincts_q[3:0] <= ctx_rd.rsp_data;
+        4'd6: precincts_q[MaxLevels:4] <= ctx_rd.rsp_data[15:0];
+        4'd7: budget_q <= ctx_rd.rsp_data;
+        default: sequence_q <= ctx_rd.rsp_data;
+      endcase
+    end
+  end
+
+  assign format    = format_e'(format_word_q[RegCfgFormatFormatLsb+:RegCfgFormatFormatWidth]);
+  assign filter    = filter_e'(format_word_q[RegCfgFormatFilterLsb]);
+  assign levels    = format_word_q[RegCfgFormatLevelsLsb+:RegCfgFormatLevelsWidth];
+  assign block_32  = format_word_q[RegCfgFormatBlock32Lsb];
+  assign layers_m1 = format_word_q[RegCfgFormatLayersM1Lsb+:RegCfgFormatLayersM1Width];
+
+  always_comb begin
+    precincts_coded = 1'b0;
+    for (int unsigned r = 0; r <= MaxLevels; r++) begin
+      if (LevelW'(r) <= levels && (precincts_q[r][3:0] != 4'hf || precincts_q[r][7:4] != 4'hf)) begin
+        precincts_coded = 1'b1;
+      end
+    end
+  end
+
+  // Frame walk, once per record read
+  assign geometry_start = (state_q == T_SETUP && !frame_q.poisoned) ||
+      (state_q == T_DECIDE && frame_decided.ready && status_q == STATUS_OK);
+
+  fj_rate_geometry u_geometry (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start         (geometry_start),
+      .format        (format),
+      .levels        (levels),
+      .block_32      (block_32),
+      .layers_m1     (layers_m1),
+      .precincts     (precincts_q),
+      .frame_width   (frame_width_q),
+      .frame_height  (frame_height_q),
+      .tile_width    (tile_width_q),
+      .tile_height   (tile_height_q),
+      .image_x       (image_x_q),
+      .image_y       (image_y_q),
+      .tile_x        (tile_x_q),
+      .tile_y        (tile_y_q),
+      .coded_base    (frame_q.coded_base),
+      .block_valid   (walk_valid),
+      .block_ready   (walk_ready),
+      .block         (walk_block),
+      .empty_units   (empty_units),
+      .precinct_count(precinct_count),
+      .tile_count    (tile_count)
+  );
+
+  fj_rate_reader u_reader (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .block_valid(walk_valid),
+      .block_ready(walk_ready),
+      .block      (walk_block),
+      .mem_rd     (mem_rd),
+      .item_valid (item_valid),
+      .item_ready (item_ready),
+      .item       (item)
+  );
+
+  // Walks start at most every other cycle and push their keep WalkDepth
+  // cycles after their last step, so WalkDepth free entries cover every walk
+  // still in the pipeline
+  assign walk_allow = state_q == T_READ1 || keep_count < KeepCountW'(KeepDepth - WalkDepth - 1);
+
+  fj_rate_hull_pool u_hulls (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .item_valid (item_valid),
+      .item_ready (item_ready),
+      .item       (item),
+      .layers_m1  (layers_m1),
+      .hist_mode  (state_q == T_READ1),
+      .walk_allow (walk_allow),
+      .group_valid(group_valid),
+      .group_has  (group_has),
+      .group_final(group_final),
+      .group      (group),
+      .info       (info),
+      .info_passes(info_passes),
+      .info_length(info_length)
+  );
+
+  // First read: frame totals
+  always_ff @(posedge clk) begin
+    if (state_q == T_SETUP) begin
+      full_cost_q    <= '0;
+      coded_length_q <= '0;
+      overflow_q     <= 1'b0;
+      error_q        <= 1'b0;
+    end else if (state_q == T_READ1 && group_valid) begin
+      if (group_has) full_cost_q <= full_cost_q + group.cost;
+      if (group_final) begin
+        coded_length_q <= coded_length_q + BytesW'(info_length);
+        overflow_q     <= overflow_q || info.overflow;
+        error_q        <= error_q || info.error;
+      end
+    end
+  end
+
+  fj_rate_hist u_hist (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (state_q == T_SETUP),
+      .add_valid(state_q == T_READ1 && group_valid && group_has),
+      .add_bin  (group.bin),
+      .add_cost (group.cost),
+      .search   (search),
+      .allotment(allotment_q),
+      .found    (cut_found),
+      .cut_bin  (cut_bin),
+      .above    (cut_above)
+  );
+
+  // Fixed costs: SOC, SIZ, COD and QCD, EOC, SOT and SOD per tile, and one
+  // byte per packet
+  always_ff @(posedge clk) begin
+    if (state_q == T_PACKETS) begin
+      main_bytes_q <= BytesW'(2 + 40 + 14 + 5) + (format == FORMAT_MONO ? BytesW'(3) : BytesW'(9)) +
+          (precincts_coded ? BytesW'(levels) + BytesW'(1) : '0) +
+          (BytesW'(levels) * BytesW'(3) + BytesW'(1)) * (filter == FILTER_53 ? BytesW'(1) : BytesW'(2));
+      packets_q <= BytesW'(precinct_count) * (BytesW'(layers_m1) + BytesW'(1));
+      tile_bytes_q <= BytesW'(tile_count) * BytesW'(14);
+    end
+    if (state_q == T_FIXED) begin
+      fixed_q <= main_bytes_q + BytesW'(2) + tile_bytes_q + packets_q;
+    end
+    if (state_q == T_MARGIN) begin
+      margin_q <= AllotW'(budget_q) - AllotW'(fixed_q);
+    end
+    if (state_q == T_ALLOT) begin
+      allotment_q <= (margin_q <<< 3) - margin_q - $signed(AllotW'(empty_units));
+    end
+    if (state_q == T_CHECK) trimmed_q <= trimmed;
+  end
+
+  assign trimmed = $signed(AllotW'(full_cost_q)) > allotment_q;
+
+  // Status
+  always_ff @(posedge clk) begin
+    if (state_q == T_CHECK) begin
+      read_error_q <= !frame_q.poisoned && error_q;
+      if (frame_q.poisoned || error_q) status_q <= STATUS_AXI;
+      else if (allotment_q < 0) status_q <= STATUS_BUDGET;
+      else status_q <= STATUS_OK;
+    end
+  end
+
+  assign search = state_q == T_CHECK && !frame_q.poisoned && !error_q && allotment_q >= 0 && trimmed;
+
+  // Second read: groups above the cut bin, then the cut bin in frame order
+  // while the allotment lasts. Bins never rise along a block, so one walk
+  // meets the groups above the cut bin first and the cut bin's after them.
+  // What is left of the allotment is kept as a high part and 32 low bits,
+  // so a fill needs only a 32-bit subtract and a borrow.
+  assign fill_low = {1'b0, remaining_low_q} - 33'(group.cost);
+
+  always_comb begin
+    kept_next = kept_q;
+    stop_next = stopped_q;
+    fill_next = 1'b0;
+    if (!trimmed_q) begin
+      kept_next = info_passes;
+    end else if (group_valid && group_has) begin
+      if (group.bin > cut_bin_q) begin
+        kept_next = group.end_pass;
+      end else if (group.bin == cut_bin_q && !stopped_q) begin
+        if ((fill_low[32] && remaining_high_q == '0) || kept_q != group.first_pass) begin
+          stop_next = 1'b1;
+        end else begin
+          kept_next = group.end_pass;
+          fill_next = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign remaining_start = state_q == T_CHECK ? allotment_q - $signed(
+      AllotW'(full_cost_q)
+  ) : allotment_q - $signed(
+      AllotW'(cut_above)
+  );
+
+  always_ff @(posedge clk) begin
+    if (state_q == T_CHECK || (state_q == T_SEARCH && cut_found)) begin
+      remaining_high_q <= remaining_start[AllotW-1:32];
+      remaining_low_q  <= remaining_start[31:0];
+    end else if (state_q == T_READ2 && fill_next) begin
+      remaining_low_q <= fill_low[31:0];
+      if (fill_low[32]) remaining_high_q <= remaining_high_q - 1'b1;
+    end
+    if (state_q == T_CHECK) cut_bin_q <= '0;
+    else if (state_q == T_SEARCH && cut_found) cut_bin_q <= cut_bin;
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == T_DECIDE) begin
+      kept_q    <= '0;
+      stopped_q <= 1'b0;
+    end else if (state_q == T_READ2 && group_valid) begin
+      kept_q    <= group_final ? '0 : kept_next;
+      stopped_q <= stop_next;
+    end
+  end
+
+  // Decision
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      decided_valid_q <= 1'b0;
+    end else if (decided_valid_q && frame_decided.ready) begin
+      decided_valid_q <= 1'b0;
+    end else if ((state_q == T_CHECK && !search) || (state_q == T_SEARCH && cut_found)) begin
+      decided_valid_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    decision                = '0;
+    decision.channel        = frame_q.channel;
+    decision.context_id     = frame_q.context_id;
+    decision.tile_count     = frame_q.tile_count;
+    decision.coded_base     = frame_q.coded_base;
+    decision.status         = status_q;
+    decision.coder_overflow = !frame_q.poisoned && overflow_q;
+    decision.clip           = 1'b0;
+  end
+
+  assign frame_decided.data = decision;
+
+  assign frame_decided.valid = rst_n && decided_valid_q;
+
+  // Kept passes of each block
+  assign keep_in_valid = state_q == T_READ2 && group_valid && group_final;
+  assign block_keep.data = keep_out;
+  assign block_keep.valid = rst_n && keep_out_valid;
+
+  always_comb begin
+    keep_in             = '0;
+    keep_in.channel     = frame_q.channel;
+    keep_in.context_id  = frame_q.context_id;
+    keep_in.tile_index  = info.block.tile_index;
+    keep_in.block_index = info.block.block_index;
+    keep_in.kept        = late_error || late_error_q ? '0 : kept_next;
+    keep_in.tile_last   = info.block.tile_last;
+  end
+
+  fj_fifo #(
+      .WIDTH($bits(block_keep_t)),
+      .DEPTH(KeepDepth)
+  ) u_keep (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (keep_in_valid),
+      .in_ready   (keep_in_ready),
+      .in_data    (keep_in),
+      .out_valid  (keep_out_valid),
+      .out_ready  (block_keep.ready),
+      .out_data   (keep_out),
+      .count      (keep_count),
+      .full       (keep_full),
+      .empty      (keep_empty),
+      .almost_full(keep_almost_full)
+  );
+
+  // Kept bytes: ceil((empty units + kept units) / 7) by shift and subtract
+  assign remainder_shift = {remainder_q[2:0], dividend_q[DivideW-1]};
+
+  always_ff @(posedge clk) begin
+    if (state_q == T_READ2) begin
+      dividend_q <= DivideW'(empty_units) + DivideW'(allotment_q - $signed(
+          {remaining_high_q, remaining_low_q}
+      )) + DivideW'(UnitsPerByte - 1);
+      quotient_q <= '0;
+      remainder_q <= '0;
+      divide_step_q <= '0;
+    end else if (state_q == T_DIVIDE && divide_step_q != DivideStepW'(DivideW)) begin
+      dividend_q    <= dividend_q << 1;
+      divide_step_q <= divide_step_q + 1'b1;
+      if (remainder_shift >= 4'(UnitsPerByte)) begin
+        remainder_q <= remainder_shift - 4'(UnitsPerByte);
+        quotient_q  <= {quotient_q[DivideW-2:0], 1'b1};
+      end else begin
+        remainder_q <= remainder_shift;
+        quotient_q  <= {quotient_q[DivideW-2:0], 1'b0};
+      end
+    end
+  end
+
+  // Feedback, once per decided frame
+  function automatic logic [31:0] saturate(input logic [BytesW-1:0] bytes);
+    saturate = bytes > BytesW'(32'hffff_ffff) ? 32'hffff_ffff : bytes[31:0];
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      feedback_valid_q <= 1'b0;
+      poison_valid_q   <= 1'b0;
+    end else begin
+      feedback_valid_q <= state_q == T_FEEDBACK && keep_empty;
+      poison_valid_q   <= (state_q == T_DECIDE && frame_decided.ready && read_error_q) ||
+          (late_error && !late_error_q);
+    end
+  end
+
+  // A record read of the second pass that fails comes after the decision
+  // went out as OK. We then keep no pass of that block or of any later block
+  // of the frame, so the codestream stays within its budget, poison the
+  // frame and report it with status AXI to the threshold adaptation.
+  assign late_error = state_q == T_READ2 && group_valid && group_final && info.error;
+
+  always_ff @(posedge clk) begin
+    if (state_q == T_DECIDE) late_error_q <= 1'b0;
+    else if (late_error) late_error_q <= 1'b1;
+  end
+
+  assign feedback_status = late_error_q ? STATUS_AXI : status_q;
+
+  always_ff @(posedge clk) begin
+    if (state_q == T_FEEDBACK) begin
+      feedback_q.channel <= frame_q.channel;
+      feedback_q.sequence_number <= sequence_q;
+      feedback_q.status <= feedback_status;
+      feedback_q.coded_bytes <= feedback_status == STATUS_AXI ? '0 : saturate(
+          fixed_q + coded_length_q
+      );
+      feedback_q.final_bytes <= feedback_status == STATUS_OK ? saturate(
+          fixed_q + BytesW'(quotient_q)
+      ) : '0;
+    end
+  end
+
+  assign feedback.valid = rst_n && feedback_valid_q;
+  assign feedback.data  = feedback_q;
+
+  always_ff @(posedge clk) begin
+    if (state_q == T_DECIDE) begin
+      poison_q.channel    <= frame_q.channel;
+      poison_q.context_id <= frame_q.context_id;
+    end
+  end
+
+  assign poison.data  = poison_q;
+
+  assign poison.valid = rst_n && poison_valid_q;
+
+endmodule

@@ -1,0 +1,477 @@
+// Code-block walk of one frame for the rate unit. We walk the tile grid in
+// raster order and, in each tile, the components, resolutions, subbands and
+// precincts of the geometric block order, and give out every block with its
+// record address, the levels of its precinct band's tag trees and whether it
+// is the first block of its precinct. One block leaves per cycle inside a
+// precinct band, and a few cycles go to each precinct and resolution. The
+// walk also sums the frame's empty-block header units and precincts.
+module fj_rate_geometry
+  import fj_pkg::*;
+  import fj_rate_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Frame settings, held while the walk runs
+    input logic                           start,
+    input format_e                        format,
+    input logic    [     LevelW-1:0]      levels,
+    input logic                           block_32,
+    input logic    [     LayerW-1:0]      layers_m1,
+    input logic    [    MaxLevels:0][7:0] precincts,
+    input logic    [     CoordW-1:0]      frame_width,
+    input logic    [     CoordW-1:0]      frame_height,
+    input logic    [ TileWidthW-1:0]      tile_width,
+    input logic    [TileHeightW-1:0]      tile_height,
+    input logic    [           11:0]      image_x,
+    input logic    [           11:0]      image_y,
+    input logic    [           11:0]      tile_x,
+    input logic    [           11:0]      tile_y,
+    input addr_t                          coded_base,
+
+    // Blocks in frame order
+    output logic        block_valid,
+    input  logic        block_ready,
+    output rate_block_t block,
+
+    // Totals, valid once the walk has given out its last block
+    output logic [     CostW-1:0] empty_units,
+    output logic [          31:0] precinct_count,
+    output logic [TileIndexW-1:0] tile_count
+);
+
+  localparam int unsigned GeoW = 17;
+  localparam int unsigned CountW = 13;
+
+  typedef enum logic [3:0] {
+    G_IDLE,
+    G_TILE,
+    G_COMPONENT,
+    G_RESOLUTION,
+    G_GRID,
+    G_CHECK,
+    G_PRECINCT,
+    G_BAND,
+    G_BLOCKS,
+    G_TILE_END,
+    G_DONE
+  } geometry_state_e;
+
+  geometry_state_e                             state_q;
+
+  // Tile grid
+  logic            [       GeoW-1:0]           image_x1;
+  logic            [       GeoW-1:0]           image_y1;
+  logic            [       GeoW-1:0]           column_q;
+  logic            [       GeoW-1:0]           row_q;
+  logic            [       GeoW-1:0]           column_end;
+  logic            [       GeoW-1:0]           row_end;
+  logic                                        column_last_q;
+  logic                                        row_last_q;
+  logic            [       GeoW-1:0]           tx0_q;
+  logic            [       GeoW-1:0]           ty0_q;
+  logic            [       GeoW-1:0]           tx1_q;
+  logic            [       GeoW-1:0]           ty1_q;
+  logic            [ TileIndexW-1:0]           tile_index_q;
+
+  // Loop counters
+  logic            [ ComponentW-1:0]           component_q;
+  logic            [     LevelW-1:0]           resolution_q;
+  logic            [            1:0]           band_q;
+  logic            [     CountW-1:0]           kx_q;
+  logic            [     CountW-1:0]           ky_q;
+  logic            [     CountW-1:0]           bx_q;
+  logic            [     CountW-1:0]           by_q;
+  logic                                        component_last;
+  logic                                        resolution_last;
+  logic                                        band_last;
+  logic                                        precinct_last;
+  logic                                        block_last;
+
+  // Tile-component and resolution
+  logic            [       GeoW-1:0]           tcx0_q;
+  logic            [       GeoW-1:0]           tcy0_q;
+  logic            [       GeoW-1:0]           tcx1_q;
+  logic            [       GeoW-1:0]           tcy1_q;
+  logic            [       GeoW-1:0]           trx0_q;
+  logic            [       GeoW-1:0]           try0_q;
+  logic            [       GeoW-1:0]           trx1_q;
+  logic            [       GeoW-1:0]           try1_q;
+  logic            [            3:0]           ppx;
+  logic            [            3:0]           ppy;
+  logic            [            3:0]           band_ppx;
+  logic            [            3:0]           band_ppy;
+  logic            [            3:0]           xcb;
+  logic            [            3:0]           ycb;
+  logic            [            3:0]           block_log2;
+  logic            [     LevelW-1:0]           reduce;
+  logic            [     LevelW-1:0]           band_level;
+
+  // Precinct grid and subbands of the resolution
+  logic            [       GeoW-1:0]           px0_q;
+  logic            [       GeoW-1:0]           py0_q;
+  logic            [     CountW-1:0]           wide_q;
+  logic            [     CountW-1:0]           high_q;
+  logic            [            2:0][GeoW-1:0] sx0_q;
+  logic            [            2:0][GeoW-1:0] sy0_q;
+  logic            [            2:0][GeoW-1:0] sx1_q;
+  logic            [            2:0][GeoW-1:0] sy1_q;
+
+  // Precinct cell and band regions
+  logic            [       GeoW-1:0]           cell_x0;
+  logic            [       GeoW-1:0]           cell_y0;
+  logic            [       GeoW-1:0]           cell_x1;
+  logic            [       GeoW-1:0]           cell_y1;
+  logic            [            2:0][GeoW-1:0] rx0_q;
+  logic            [            2:0][GeoW-1:0] ry0_q;
+  logic            [            2:0][GeoW-1:0] rx1_q;
+  logic            [            2:0][GeoW-1:0] ry1_q;
+  logic            [            2:0]           filled;
+  logic            [     CountW-1:0]           columns_q;
+  logic            [     CountW-1:0]           rows_q;
+  logic            [      TreeW-1:0]           tree_q;
+  logic                                        first_band_q;
+  logic                                        band_filled;
+
+  // Output holding
+  logic                                        hold_valid_q;
+  rate_block_t                                 hold_q;
+  logic                                        out_valid_q;
+  rate_block_t                                 out_q;
+  logic                                        out_free;
+  logic                                        emit;
+  logic            [BlockIndexW-1:0]           block_index_q;
+  addr_t                                       tile_base_q;
+  addr_t                                       next_base_q;
+  addr_t                                       per_block;
+  logic            [      CostW-1:0]           empty_q;
+  logic            [           31:0]           precinct_q;
+  logic            [    HeaderW-1:0]           block_units;
+
+  assign out_free        = !out_valid_q || block_ready;
+  assign emit            = state_q == G_BLOCKS && (!hold_valid_q || out_free);
+
+  // Tile grid walk
+  assign image_x1        = GeoW'(image_x) + GeoW'(frame_width);
+  assign image_y1        = GeoW'(image_y) + GeoW'(frame_height);
+  assign column_end      = column_q + GeoW'(tile_width);
+  assign row_end         = row_q + GeoW'(tile_height);
+
+  // Loop ends
+  assign component_last  = format == FORMAT_MONO || component_q == ComponentW'(2);
+  assign resolution_last = resolution_q == levels;
+  assign band_last       = resolution_q == '0 || band_q == 2'd2;
+  assign precinct_last   = kx_q == wide_q - 1'b1 && ky_q == high_q - 1'b1;
+  assign block_last      = bx_q == columns_q - 1'b1 && by_q == rows_q - 1'b1;
+
+  // Control
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_q <= G_IDLE;
+    end else begin
+      case (state_q)
+        G_IDLE:       if (start) state_q <= G_TILE;
+        G_TILE:       state_q <= G_COMPONENT;
+        G_COMPONENT:  state_q <= G_RESOLUTION;
+        G_RESOLUTION: state_q <= G_GRID;
+        G_GRID:       state_q <= G_CHECK;
+        G_CHECK: begin
+          if (wide_q != '0 && high_q != '0) state_q <= G_PRECINCT;
+          else if (!resolution_last) state_q <= G_RESOLUTION;
+          else if (!component_last) state_q <= G_COMPONENT;
+          else state_q <= G_TILE_END;
+        end
+        G_PRECINCT:   state_q <= G_BAND;
+        G_BAND: begin
+          if (band_filled) state_q <= G_BLOCKS;
+          else if (!precinct_last || !band_last) state_q <= G_PRECINCT;
+          else if (!resolution_last) state_q <= G_RESOLUTION;
+          else if (!component_last) state_q <= G_COMPONENT;
+          else state_q <= G_TILE_END;
+        end
+        G_BLOCKS: begin
+          if (emit && block_last) begin
+            if (!precinct_last || !band_last) state_q <= G_PRECINCT;
+            else if (!resolution_last) state_q <= G_RESOLUTION;
+            else if (!component_last) state_q <= G_COMPONENT;
+            else state_q <= G_TILE_END;
+          end
+        end
+        G_TILE_END: begin
+          if (!hold_valid_q || out_free) state_q <= (column_last_q && row_last_q) ? G_DONE : G_TILE;
+        end
+        G_DONE:       if (start) state_q <= G_TILE;
+        default:      state_q <= G_IDLE;
+      endcase
+    end
+  end
+
+
+  // Tile position
+  always_ff @(posedge clk) begin
+    if (start) begin
+      column_q     <= GeoW'(tile_x);
+      row_q        <= GeoW'(tile_y);
+      tile_index_q <= '0;
+    end else if (state_q == G_TILE) begin
+      tx0_q         <= column_q > GeoW'(image_x) ? column_q : GeoW'(image_x);
+      ty0_q         <= row_q > GeoW'(image_y) ? row_q : GeoW'(image_y);
+      tx1_q         <= column_end < image_x1 ? column_end : image_x1;
+      ty1_q         <= row_end < image_y1 ? row_end : image_y1;
+      column_last_q <= column_end >= image_x1;
+      row_last_q    <= row_end >= image_y1;
+    end else if (state_q == G_TILE_END && (!hold_valid_q || out_free)) begin
+      tile_index_q <= tile_index_q + 1'b1;
+      if (column_last_q) begin
+        column_q <= GeoW'(tile_x);
+        row_q    <= row_q + GeoW'(tile_height);
+      end else begin
+        column_q <= column_end;
+      end
+    end
+  end
+
+  // Loop counters
+  logic advance;
+  logic move_on;
+
+  assign advance = (state_q == G_BAND && !band_filled) || (emit && block_last);
+  assign move_on = state_q == G_CHECK && (wide_q == '0 || high_q == '0);
+
+  always_ff @(posedge clk) begin
+    if (state_q == G_TILE) begin
+      component_q <= '0;
+    end else if (state_q == G_COMPONENT) begin
+      resolution_q <= '0;
+    end else if (state_q == G_GRID) begin
+      kx_q   <= '0;
+      ky_q   <= '0;
+      band_q <= '0;
+    end else if (move_on) begin
+      if (!resolution_last) resolution_q <= resolution_q + 1'b1;
+      else component_q <= component_q + 1'b1;
+    end else if (advance) begin
+      if (!precinct_last) begin
+        if (kx_q == wide_q - 1'b1) begin
+          kx_q <= '0;
+          ky_q <= ky_q + 1'b1;
+        end else begin
+          kx_q <= kx_q + 1'b1;
+        end
+      end else begin
+        kx_q <= '0;
+        ky_q <= '0;
+        if (!band_last) band_q <= band_q + 1'b1;
+        else if (!resolution_last) resolution_q <= resolution_q + 1'b1;
+        else component_q <= component_q + 1'b1;
+      end
+    end
+  end
+
+  // Tile-component rectangle; 4:2:2 chroma sits on a grid of half the width
+  always_ff @(posedge clk) begin
+    if (state_q == G_COMPONENT) begin
+      if (component_q != '0 && format == FORMAT_YUV422) begin
+        tcx0_q <= (tx0_q + 1'b1) >> 1;
+        tcx1_q <= (tx1_q + 1'b1) >> 1;
+      end else begin
+        tcx0_q <= tx0_q;
+        tcx1_q <= tx1_q;
+      end
+      tcy0_q <= ty0_q;
+      tcy1_q <= ty1_q;
+    end
+  end
+
+  // Resolution rectangle and the precinct exponents of the resolution
+  assign reduce     = levels - resolution_q;
+  assign band_level = resolution_q == '0 ? levels : levels - resolution_q + 1'b1;
+  assign ppx        = precincts[resolution_q][3:0];
+  assign ppy        = precincts[resolution_q][7:4];
+  assign band_ppx   = resolution_q == '0 ? ppx : ppx - 1'b1;
+  assign band_ppy   = resolution_q == '0 ? ppy : ppy - 1'b1;
+  assign block_log2 = block_32 ? 4'd5 : 4'd6;
+  assign xcb        = band_ppx < block_log2 ? band_ppx : block_log2;
+  assign ycb        = band_ppy < block_log2 ? band_ppy : block_log2;
+
+  always_ff @(posedge clk) begin
+    if (state_q == G_RESOLUTION) begin
+      trx0_q <= (tcx0_q + (GeoW'(1) << reduce) - 1'b1) >> reduce;
+      try0_q <= (tcy0_q + (GeoW'(1) << reduce) - 1'b1) >> reduce;
+      trx1_q <= (tcx1_q + (GeoW'(1) << reduce) - 1'b1) >> reduce;
+      try1_q <= (tcy1_q + (GeoW'(1) << reduce) - 1'b1) >> reduce;
+    end
+  end
+
+  // Precinct grid of the resolution (Annex B.6)
+  logic [GeoW-1:0] grid_px1;
+  logic [GeoW-1:0] grid_py1;
+  logic            resolution_filled;
+
+  assign grid_px1 = (trx1_q + (GeoW'(1) << ppx) - 1'b1) >> ppx;
+  assign grid_py1 = (try1_q + (GeoW'(1) << ppy) - 1'b1) >> ppy;
+  assign resolution_filled = trx0_q < trx1_q && try0_q < try1_q;
+
+  always_ff @(posedge clk) begin
+    if (state_q == G_GRID) begin
+      px0_q  <= trx0_q >> ppx;
+      py0_q  <= try0_q >> ppy;
+      wide_q <= resolution_filled ? CountW'(grid_px1 - (trx0_q >> ppx)) : '0;
+      high_q <= resolution_filled ? CountW'(grid_py1 - (try0_q >> ppy)) : '0;
+    end
+  end
+
+  // Subband rectangles of the resolution (Annex B.5)
+  for (genvar b = 0; b < 3; b++) begin : g_subband
+    logic [GeoW-1:0] add_x;
+    logic [GeoW-1:0] add_y;
+    logic            offset_x;
+    logic            offset_y;
+
+    // Above resolution 0, HL is band 0, LH band 1 and HH band 2
+    assign offset_x = resolution_q != '0 && b != 1;
+    assign offset_y = resolution_q != '0 && b != 0;
+    assign add_x = ((GeoW'(1) << band_level) - 1'b1) - (offset_x ? (GeoW'(1) << band_level) >> 1 : '0);
+    assign add_y = ((GeoW'(1) << band_level) - 1'b1) - (offset_y ? (GeoW'(1) << band_level) >> 1 : '0);
+
+    always_ff @(posedge clk) begin
+      if (state_q == G_RESOLUTION) begin
+        sx0_q[b] <= (tcx0_q + add_x) >> band_level;
+        sy0_q[b] <= (tcy0_q + add_y) >> band_level;
+        sx1_q[b] <= (tcx1_q + add_x) >> band_level;
+        sy1_q[b] <= (tcy1_q + add_y) >> band_level;
+      end
+    end
+
+    // Band region of the precinct cell
+    always_ff @(posedge clk) begin
+      if (state_q == G_PRECINCT) begin
+        rx0_q[b] <= sx0_q[b] > cell_x0 ? sx0_q[b] : cell_x0;
+        ry0_q[b] <= sy0_q[b] > cell_y0 ? sy0_q[b] : cell_y0;
+        rx1_q[b] <= sx1_q[b] < cell_x1 ? sx1_q[b] : cell_x1;
+        ry1_q[b] <= sy1_q[b] < cell_y1 ? sy1_q[b] : cell_y1;
+      end
+    end
+
+    assign filled[b] = rx0_q[b] < rx1_q[b] && ry0_q[b] < ry1_q[b];
+  end
+
+  // Precinct cell in subband coordinates
+  assign cell_x0 = (px0_q + GeoW'(kx_q)) << band_ppx;
+  assign cell_y0 = (py0_q + GeoW'(ky_q)) << band_ppy;
+  assign cell_x1 = (px0_q + GeoW'(kx_q) + 1'b1) << band_ppx;
+  assign cell_y1 = (py0_q + GeoW'(ky_q) + 1'b1) << band_ppy;
+
+  // Block grid of the band in the precinct (Annex B.7)
+  logic [  GeoW-1:0] region_x0;
+  logic [  GeoW-1:0] region_y0;
+  logic [  GeoW-1:0] region_x1;
+  logic [  GeoW-1:0] region_y1;
+  logic [CountW-1:0] columns;
+  logic [CountW-1:0] rows;
+  logic [CountW-1:0] side;
+
+  assign region_x0 = rx0_q[band_q];
+  assign region_y0 = ry0_q[band_q];
+  assign region_x1 = rx1_q[band_q];
+  assign region_y1 = ry1_q[band_q];
+  assign columns = CountW'(((region_x1 + (GeoW'(1) << xcb) - 1'b1) >> xcb) - (region_x0 >> xcb));
+  assign rows = CountW'(((region_y1 + (GeoW'(1) << ycb) - 1'b1) >> ycb) - (region_y0 >> ycb));
+  assign side = columns > rows ? columns : rows;
+
+  always_ff @(posedge clk) begin
+    if (state_q == G_BAND) begin
+      columns_q <= columns;
+      rows_q <= rows;
+      tree_q <= tree_levels(side);
+      first_band_q  <= band_q == 2'd0 || (band_q == 2'd1 && !filled[0]) ||
+          (band_q == 2'd2 && !filled[0] && !filled[1]);
+      bx_q <= '0;
+      by_q <= '0;
+    end else if (emit) begin
+      if (bx_q == columns_q - 1'b1) begin
+        bx_q <= '0;
+        by_q <= by_q + 1'b1;
+      end else begin
+        bx_q <= bx_q + 1'b1;
+      end
+    end
+  end
+
+  assign band_filled = filled[band_q];
+
+  // Blocks
+  assign per_block   = block_32 ? addr_t'(3584) : addr_t'(12800);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_valid_q <= 1'b0;
+      out_valid_q  <= 1'b0;
+    end else begin
+      if (block_ready) out_valid_q <= 1'b0;
+      if (emit) begin
+        hold_valid_q <= 1'b1;
+        if (hold_valid_q) out_valid_q <= 1'b1;
+      end else if (state_q == G_TILE_END && hold_valid_q && out_free) begin
+        hold_valid_q <= 1'b0;
+        out_valid_q  <= 1'b1;
+      end
+      if (start) begin
+        hold_valid_q <= 1'b0;
+        out_valid_q  <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (emit) begin
+      hold_q.tile_index        <= tile_index_q;
+      hold_q.block_index       <= block_index_q;
+      hold_q.record_addr       <= tile_base_q + (addr_t'(block_index_q) << 9);
+      hold_q.tree_levels       <= tree_q;
+      hold_q.first_of_precinct <= first_band_q && bx_q == '0 && by_q == '0;
+      hold_q.tile_last         <= 1'b0;
+      hold_q.frame_last        <= 1'b0;
+      if (hold_valid_q) out_q <= hold_q;
+    end else if (state_q == G_TILE_END && hold_valid_q && out_free) begin
+      out_q            <= hold_q;
+      out_q.tile_last  <= 1'b1;
+      out_q.frame_last <= column_last_q && row_last_q;
+    end
+  end
+
+  assign block_valid = out_valid_q;
+  assign block       = out_q;
+
+  // Record bases
+  always_ff @(posedge clk) begin
+    if (start) begin
+      next_base_q <= coded_base;
+    end else if (state_q == G_TILE) begin
+      tile_base_q   <= next_base_q;
+      block_index_q <= '0;
+    end else if (emit) begin
+      next_base_q   <= next_base_q + per_block;
+      block_index_q <= block_index_q + 1'b1;
+    end
+  end
+
+  // Totals
+  assign block_units = HeaderW'(tree_q) + (HeaderW'(layers_m1) << 1) +
+      ((first_band_q && bx_q == '0 && by_q == '0) ? HeaderW'(UnitsPerByte) * (HeaderW'(layers_m1) + 1'b1) : '0);
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      empty_q    <= '0;
+      precinct_q <= '0;
+    end else begin
+      if (emit) empty_q <= empty_q + CostW'(block_units);
+      if (state_q == G_PRECINCT && band_q == '0) precinct_q <= precinct_q + 1'b1;
+    end
+  end
+
+  assign empty_units    = empty_q;
+  assign precinct_count = precinct_q;
+  assign tile_count     = tile_index_q;
+
+endmodule

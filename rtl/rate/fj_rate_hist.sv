@@ -1,0 +1,220 @@
+// Cost histogram over the slope bins and the search for the cut bin. Bins
+// are kept in groups of BinLanes, the group totals in registers and the bins
+// of a group in one RAM word. A valid bit per group clears the histogram at
+// frame start, so a word whose bit is clear reads as zero. The search adds
+// the group totals from the top until the sum passes the allotment, then
+// reads that group's word and finds the bin in it with a prefix sum of fixed
+// depth over its lanes.
+module fj_rate_hist
+  import fj_rate_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Frame start
+    input logic clear,
+
+    // Cost of one group, at most every other cycle
+    input logic             add_valid,
+    input logic [ BinW-1:0] add_bin,
+    input logic [CostW-1:0] add_cost,
+
+    // Cut search
+    input  logic                     search,
+    input  logic signed [AllotW-1:0] allotment,
+    output logic                     found,
+    output logic        [  BinW-1:0] cut_bin,
+    output logic        [ CostW-1:0] above
+);
+
+  localparam int unsigned WordW = BinLanes * CostW;
+  localparam int unsigned LaneSteps = BinLaneW;
+
+  typedef enum logic [2:0] {
+    S_IDLE,
+    S_GROUPS,
+    S_READ,
+    S_PREFIX,
+    S_LANE,
+    S_FOUND
+  } search_state_e;
+
+  search_state_e                    state_q;
+
+  // Group totals and the valid bit of every word
+  logic          [       CostW-1:0] total_q        [NumBinGroups];
+  logic          [NumBinGroups-1:0] word_valid_q;
+
+  // Read-modify-write of one bin
+  logic                             ram_ce;
+  logic                             ram_we;
+  logic          [   BinGroupW-1:0] ram_addr;
+  logic          [       WordW-1:0] ram_wdata;
+  logic          [       WordW-1:0] ram_rdata;
+  logic                             modify_q;
+  logic          [        BinW-1:0] modify_bin_q;
+  logic          [       CostW-1:0] modify_cost_q;
+  logic          [       WordW-1:0] old_word;
+  logic          [       WordW-1:0] new_word;
+
+  // Search
+  logic          [   BinGroupW-1:0] group_q;
+  logic          [       CostW-1:0] sum_q;
+  logic          [       CostW-1:0] sum_before_q;
+  logic          [   BinGroupW-1:0] group_before_q;
+  logic                             sum_step_q;
+  logic                             group_hit;
+  logic          [   BinGroupW-1:0] cut_group_q;
+  logic          [       CostW-1:0] above_group_q;
+  logic          [       CostW-1:0] lane_q         [    BinLanes];
+  logic          [             2:0] prefix_step_q;
+  logic signed   [      AllotW-1:0] remaining_q;
+  logic          [    BinLaneW-1:0] lane_hit;
+  logic          [       CostW-1:0] lane_above;
+  logic                             read_pending_q;
+
+  // Updates
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      modify_q <= 1'b0;
+    end else begin
+      modify_q <= add_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (add_valid) begin
+      modify_bin_q  <= add_bin;
+      modify_cost_q <= add_cost;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      word_valid_q <= '0;
+    end else if (modify_q) begin
+      word_valid_q[modify_bin_q[BinW-1:BinLaneW]] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (clear) begin
+      for (int unsigned g = 0; g < NumBinGroups; g++) total_q[g] <= '0;
+    end else if (add_valid) begin
+      total_q[add_bin[BinW-1:BinLaneW]] <= total_q[add_bin[BinW-1:BinLaneW]] + add_cost;
+    end
+  end
+
+  assign old_word = word_valid_q[modify_bin_q[BinW-1:BinLaneW]] ? ram_rdata : '0;
+
+  always_comb begin
+    new_word = old_word;
+    new_word[modify_bin_q[BinLaneW-1:0]*CostW+:CostW] =
+        old_word[modify_bin_q[BinLaneW-1:0]*CostW+:CostW] + modify_cost_q;
+  end
+
+  assign ram_ce = add_valid || modify_q || state_q == S_READ;
+  assign ram_we = modify_q;
+  assign ram_addr  = modify_q ? modify_bin_q[BinW-1:BinLaneW] :
+      (add_valid ? add_bin[BinW-1:BinLaneW] : cut_group_q);
+  assign ram_wdata = new_word;
+
+  fj_ram_sp #(
+      .DEPTH(NumBinGroups),
+      .WIDTH(WordW)
+  ) u_bins (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .ce   (ram_ce),
+      .we   (ram_we),
+      .addr (ram_addr),
+      .wdata(ram_wdata),
+      .rdata(ram_rdata)
+  );
+
+  // Group walk from the top; the comparison of a sum runs a cycle after its add
+  assign group_hit = sum_step_q && $signed({1'b0, sum_q}) > allotment;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_q        <= S_IDLE;
+      sum_step_q     <= 1'b0;
+      read_pending_q <= 1'b0;
+    end else begin
+      read_pending_q <= state_q == S_READ;
+      case (state_q)
+        S_IDLE: begin
+          if (search) begin
+            state_q    <= S_GROUPS;
+            sum_step_q <= 1'b0;
+          end
+        end
+        S_GROUPS: begin
+          sum_step_q <= 1'b1;
+          if (group_hit) begin
+            state_q    <= S_READ;
+            sum_step_q <= 1'b0;
+          end
+        end
+        S_READ:   state_q <= S_PREFIX;
+        S_PREFIX: if (!read_pending_q && prefix_step_q == 3'(LaneSteps)) state_q <= S_LANE;
+        S_LANE:   state_q <= S_FOUND;
+        S_FOUND:  state_q <= S_IDLE;
+        default:  state_q <= S_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == S_IDLE) begin
+      group_q      <= '1;
+      sum_q        <= '0;
+      sum_before_q <= '0;
+    end else if (state_q == S_GROUPS) begin
+      group_q        <= group_q - 1'b1;
+      group_before_q <= group_q;
+      sum_before_q   <= sum_q;
+      sum_q          <= sum_q + total_q[group_q];
+      if (group_hit) begin
+        cut_group_q   <= group_before_q;
+        above_group_q <= sum_before_q;
+        remaining_q   <= allotment - $signed({1'b0, sum_before_q});
+      end
+    end
+  end
+
+  // Suffix sums over the lanes of the cut group, one doubling step a cycle
+  always_ff @(posedge clk) begin
+    if (read_pending_q) begin
+      for (int unsigned k = 0; k < BinLanes; k++) begin
+        lane_q[k] <= word_valid_q[cut_group_q] ? ram_rdata[k*CostW+:CostW] : '0;
+      end
+      prefix_step_q <= '0;
+    end else if (state_q == S_PREFIX && prefix_step_q != 3'(LaneSteps)) begin
+      for (int unsigned k = 0; k < BinLanes; k++) begin
+        if (k + (1 << prefix_step_q) < BinLanes)
+          lane_q[k] <= lane_q[k] + lane_q[k+(1<<prefix_step_q)];
+      end
+      prefix_step_q <= prefix_step_q + 1'b1;
+    end
+  end
+
+  // The highest lane whose suffix passes what is left of the allotment
+  always_comb begin
+    lane_hit = '0;
+    for (int unsigned k = 0; k < BinLanes; k++) begin
+      if ($signed({1'b0, lane_q[k]}) > remaining_q) lane_hit = BinLaneW'(k);
+    end
+    lane_above = lane_hit == BinLaneW'(BinLanes - 1) ? '0 : lane_q[lane_hit+1'b1];
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == S_LANE) begin
+      cut_bin <= {cut_group_q, lane_hit};
+      above   <= above_group_q + lane_above;
+    end
+  end
+
+  assign found = state_q == S_FOUND;
+
+endmodule

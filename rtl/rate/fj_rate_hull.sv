@@ -1,0 +1,489 @@
+// Convex hull of one block's (cumulative length, cumulative distortion)
+// points, and the walk over its groups. Points enter one per pass, and each
+// is tested against the two points on top of a stack with an exact,
+// pipelined slope comparison. We issue a test every cycle on the guess that
+// the top point stays, and when a test pops the top instead, the tests
+// behind it are dropped and the stack pointer and the next point go back to
+// that test's. Once the block ends and the walk is allowed, the walk gives
+// out every group between neighbouring hull points with its cost and slope
+// bin, and the bins are clamped to a running minimum along the block.
+module fj_rate_hull
+  import fj_pkg::*;
+  import fj_rate_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Pass entries and block ends
+    input  logic       item_valid,
+    output logic       item_ready,
+    input  pass_item_t item,
+
+    // Walk settings
+    input  logic [LayerW-1:0] layers_m1,
+    input  logic              hist_mode,
+    input  logic              walk_allow,
+    output logic              walk_done,
+
+    // Groups of the block
+    output logic        group_valid,
+    output logic        group_has,
+    output logic        group_final,
+    output rate_group_t group,
+
+    // Block of the walk, held until its final group item
+    output pass_item_t               info,
+    output logic       [  PassW-1:0] info_passes,
+    output logic       [LenSumW-1:0] info_length
+);
+
+  localparam int unsigned TestDepth = 8;
+  localparam int unsigned SameDepth = TestDepth - 1;
+  localparam int unsigned HalfDistW = DistSumW / 2;
+
+  typedef enum logic [1:0] {
+    H_ACCUM,
+    H_RESOLVE,
+    H_WALK,
+    H_DRAIN
+  } hull_state_e;
+
+  hull_state_e                   state_q;
+
+  // Points and stack
+  logic        [    LenSumW-1:0] length_point    [MaxPoints];
+  logic signed [   DistSumW-1:0] dist_point      [MaxPoints];
+  logic        [     PointW-1:0] stack           [MaxPoints];
+  logic        [      PassW-1:0] count_q;
+  logic        [    LenSumW-1:0] length_run_q;
+  logic        [  HalfDistW-1:0] dist_low_run_q;
+  logic        [  HalfDistW-1:0] dist_high_run_q;
+  logic        [PassLengthW-1:0] length_or_q;
+  logic        [     PointW-1:0] sp_q;
+  logic        [     PointW-1:0] next_q;
+
+  // Point intake: the shifted distortion, then the low half of the running
+  // sum, then the high half with the carry of the low one
+  logic                          take;
+  logic                          add_valid_q;
+  logic        [PassLengthW-1:0] add_length_q;
+  logic signed [   DistSumW-1:0] add_dist_q;
+  logic                          low_valid_q;
+  logic        [    LenSumW-1:0] low_length_q;
+  logic        [  HalfDistW-1:0] low_dist_q;
+  logic        [  HalfDistW-1:0] low_high_q;
+  logic                          low_carry_q;
+  logic        [    HalfDistW:0] low_sum;
+  logic        [  HalfDistW-1:0] high_sum;
+
+  assign item_ready = state_q == H_ACCUM;
+  assign take = item_valid && item_ready;
+
+  function automatic logic [LenSumW-1:0] length_at(input logic [PointW-1:0] index);
+    length_at = index == '0 ? '0 : length_point[index];
+  endfunction
+
+  function automatic logic signed [DistSumW-1:0] dist_at(input logic [PointW-1:0] index);
+    dist_at = index == '0 ? '0 : dist_point[index];
+  endfunction
+
+  function automatic logic [PointW-1:0] stack_at(input logic [PointW-1:0] index);
+    stack_at = index == '0 ? '0 : stack[index];
+  endfunction
+
+  // Distortion of a pass is S times 4 to the power of its plane
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      add_valid_q <= 1'b0;
+      low_valid_q <= 1'b0;
+    end else begin
+      add_valid_q <= take && !item.block_end;
+      low_valid_q <= add_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      add_length_q <= item.length;
+      add_dist_q   <= DistSumW'($signed(item.distortion)) <<< (2 * item.plane);
+    end
+  end
+
+  assign low_sum  = {1'b0, dist_low_run_q} + {1'b0, add_dist_q[HalfDistW-1:0]};
+  assign high_sum = dist_high_run_q + low_high_q + HalfDistW'(low_carry_q);
+
+  always_ff @(posedge clk) begin
+    if (add_valid_q) begin
+      low_length_q <= length_run_q + LenSumW'(add_length_q);
+      low_dist_q   <= low_sum[HalfDistW-1:0];
+      low_high_q   <= add_dist_q[DistSumW-1:HalfDistW];
+      low_carry_q  <= low_sum[HalfDistW];
+    end
+  end
+
+  // Test pipeline tags
+  logic                                test_valid_q   [TestDepth];
+  logic        [     PointW-1:0]       test_point_q   [TestDepth];
+  logic        [     PointW-1:0]       test_sp_q      [TestDepth];
+  logic                                greater_equal;
+  logic        [  SameDepth-1:0]       same_js_pipe_q;
+  logic        [  SameDepth-1:0]       same_ts_pipe_q;
+  logic                                pop;
+  logic                                issue;
+  logic                                issue_test;
+  logic                                tests_idle;
+
+  // Test stage 1: points, stage 2: differences piece by piece
+  logic        [     PointW-1:0]       s_index;
+  logic        [     PointW-1:0]       t_index;
+  logic        [    LenSumW-1:0]       ls_q;
+  logic        [    LenSumW-1:0]       lt_q;
+  logic        [    LenSumW-1:0]       lj_q;
+  logic signed [   DistSumW-1:0]       ds_q;
+  logic signed [   DistSumW-1:0]       dt_q;
+  logic signed [   DistSumW-1:0]       dj_q;
+  logic signed [CrossPieces-1:0][16:0] dj_diff_q;
+  logic signed [CrossPieces-1:0][16:0] dt_diff_q;
+  logic        [    LenSumW-1:0]       lj_diff_q;
+  logic        [    LenSumW-1:0]       lt_diff_q;
+
+  assign pop = test_valid_q[TestDepth-1] &&
+      (same_js_pipe_q[SameDepth-1] || (!same_ts_pipe_q[SameDepth-1] && greater_equal));
+  assign issue = (state_q == H_ACCUM || state_q == H_RESOLVE) && !pop && PassW'(next_q) <= count_q;
+  assign issue_test = issue && sp_q != '0;
+
+  always_comb begin
+    tests_idle = 1'b1;
+    for (int unsigned k = 0; k < TestDepth; k++) begin
+      if (test_valid_q[k]) tests_idle = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int unsigned k = 0; k < TestDepth; k++) test_valid_q[k] <= 1'b0;
+    end else if (pop) begin
+      for (int unsigned k = 0; k < TestDepth; k++) test_valid_q[k] <= 1'b0;
+    end else begin
+      test_valid_q[0] <= issue_test;
+      for (int unsigned k = 1; k < TestDepth; k++) test_valid_q[k] <= test_valid_q[k-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    test_point_q[0] <= next_q;
+    test_sp_q[0]    <= sp_q;
+    for (int unsigned k = 1; k < TestDepth; k++) begin
+      test_point_q[k] <= test_point_q[k-1];
+      test_sp_q[k]    <= test_sp_q[k-1];
+    end
+    same_js_pipe_q <= {same_js_pipe_q[SameDepth-2:0], lj_q == ls_q};
+    same_ts_pipe_q <= {same_ts_pipe_q[SameDepth-2:0], lt_q == ls_q};
+  end
+
+  assign s_index = stack_at(sp_q - 1'b1);
+  assign t_index = stack_at(sp_q);
+
+  always_ff @(posedge clk) begin
+    ls_q <= length_at(s_index);
+    lt_q <= length_at(t_index);
+    lj_q <= length_at(next_q);
+    ds_q <= dist_at(s_index);
+    dt_q <= dist_at(t_index);
+    dj_q <= dist_at(next_q);
+  end
+
+  // The differences stay in pieces, each its own signed number, so no carry
+  // crosses a piece
+  for (genvar i = 0; i < CrossPieces; i++) begin : g_pieces
+    if (i == CrossPieces - 1) begin : g_top
+      always_ff @(posedge clk) begin
+        dj_diff_q[i] <= 17'($signed(dj_q[DistSumW-1:16*i])) - 17'($signed(ds_q[DistSumW-1:16*i]));
+        dt_diff_q[i] <= 17'($signed(dt_q[DistSumW-1:16*i])) - 17'($signed(ds_q[DistSumW-1:16*i]));
+      end
+    end else begin : g_low
+      always_ff @(posedge clk) begin
+        dj_diff_q[i] <= $signed({1'b0, dj_q[16*i+:16]}) - $signed({1'b0, ds_q[16*i+:16]});
+        dt_diff_q[i] <= $signed({1'b0, dt_q[16*i+:16]}) - $signed({1'b0, ds_q[16*i+:16]});
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    lj_diff_q <= lj_q - ls_q;
+    lt_diff_q <= lt_q - ls_q;
+  end
+
+  fj_rate_cross u_cross (
+      .clk          (clk),
+      .dj           (dj_diff_q),
+      .dt           (dt_diff_q),
+      .lj           (lj_diff_q),
+      .lt           (lt_diff_q),
+      .greater_equal(greater_equal)
+  );
+
+  // Walk
+  logic        [   PointW-1:0] walk_index_q;
+  logic                        walk_gap_q;
+  logic                        walk_step;
+  logic                        walk_end;
+  logic        [WalkDepth-1:0] walk_valid_q;
+  logic        [WalkDepth-1:0] walk_has_q;
+  logic        [WalkDepth-1:0] walk_first_group_q;
+  logic        [WalkDepth-1:0] walk_final_q;
+  logic        [    PassW-1:0] passes_q;
+  logic        [  LenSumW-1:0] length_q;
+  logic        [    PassW-1:0] walk_first_q       [WalkDepth];
+  logic        [    PassW-1:0] walk_end_q         [WalkDepth];
+  logic        [  LenSumW-1:0] walk_la_q;
+  logic        [  LenSumW-1:0] walk_le_q;
+  logic signed [ DistSumW-1:0] walk_da_q;
+  logic signed [ DistSumW-1:0] walk_de_q;
+  logic        [          4:0] width;
+  logic        [          4:0] width_q;
+
+  assign walk_end  = walk_index_q >= sp_q;
+  assign walk_step = state_q == H_WALK && !(hist_mode && walk_gap_q);
+  assign walk_done = walk_step && walk_end;
+
+  always_comb begin
+    width = 5'd3;
+    for (int unsigned k = 3; k < PassLengthW; k++) begin
+      if (length_or_q[k]) width = 5'(k + 1);
+    end
+  end
+
+  // Control
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_q      <= H_ACCUM;
+      walk_index_q <= '0;
+      walk_gap_q   <= 1'b0;
+    end else begin
+      case (state_q)
+        H_ACCUM: if (take && item.block_end) state_q <= H_RESOLVE;
+        H_RESOLVE: begin
+          if (!add_valid_q && !low_valid_q && PassW'(next_q) > count_q && tests_idle && !issue && walk_allow) begin
+            state_q      <= H_WALK;
+            walk_index_q <= PointW'(1);
+            walk_gap_q   <= 1'b0;
+          end
+        end
+        H_WALK: begin
+          walk_gap_q <= !walk_gap_q;
+          if (walk_step) begin
+            if (!walk_end) walk_index_q <= walk_index_q + 1'b1;
+            else state_q <= H_DRAIN;
+          end
+        end
+        H_DRAIN: if (walk_valid_q == '0) state_q <= H_ACCUM;
+        default: state_q <= H_ACCUM;
+      endcase
+    end
+  end
+
+  // Block state
+  always_ff @(posedge clk) begin
+    if (!rst_n || state_q == H_DRAIN) begin
+      count_q         <= '0;
+      length_run_q    <= '0;
+      dist_low_run_q  <= '0;
+      dist_high_run_q <= '0;
+      length_or_q     <= '0;
+      sp_q            <= '0;
+      next_q          <= PointW'(1);
+    end else begin
+      if (add_valid_q) begin
+        length_run_q   <= length_run_q + LenSumW'(add_length_q);
+        dist_low_run_q <= low_sum[HalfDistW-1:0];
+        length_or_q    <= length_or_q | add_length_q;
+      end
+      if (low_valid_q) begin
+        count_q                             <= count_q + 1'b1;
+        dist_high_run_q                     <= high_sum;
+        length_point[PointW'(count_q)+1'b1] <= low_length_q;
+        dist_point[PointW'(count_q)+1'b1]   <= {high_sum, low_dist_q};
+      end
+      if (pop) begin
+        sp_q   <= test_sp_q[TestDepth-1] - 1'b1;
+        next_q <= test_point_q[TestDepth-1];
+      end else if (issue) begin
+        sp_q             <= sp_q + 1'b1;
+        next_q           <= next_q + 1'b1;
+        stack[sp_q+1'b1] <= next_q;
+      end
+    end
+  end
+
+  // Block info
+  always_ff @(posedge clk) begin
+    if (take && item.block_end) info <= item;
+  end
+
+  // Totals of the block, kept past the reset of the block state
+  always_ff @(posedge clk) begin
+    if (state_q == H_RESOLVE) begin
+      passes_q <= count_q;
+      length_q <= length_run_q;
+      width_q  <= width;
+    end
+  end
+
+  assign info_passes = passes_q;
+  assign info_length = length_q;
+
+  // Walk stage 1: the group's end points
+  logic [PointW-1:0] walk_a;
+  logic [PointW-1:0] walk_e;
+
+  assign walk_a = stack_at(walk_index_q - 1'b1);
+  assign walk_e = stack_at(walk_index_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      walk_valid_q <= '0;
+    end else begin
+      walk_valid_q <= {walk_valid_q[WalkDepth-2:0], walk_step};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    walk_has_q         <= {walk_has_q[WalkDepth-2:0], sp_q != '0};
+    walk_first_group_q <= {walk_first_group_q[WalkDepth-2:0], walk_index_q == PointW'(1)};
+    walk_final_q       <= {walk_final_q[WalkDepth-2:0], walk_end};
+    walk_first_q[0]    <= PassW'(walk_a);
+    walk_end_q[0]      <= PassW'(walk_e);
+    for (int unsigned k = 1; k < WalkDepth; k++) begin
+      walk_first_q[k] <= walk_first_q[k-1];
+      walk_end_q[k]   <= walk_end_q[k-1];
+    end
+    walk_la_q <= length_at(walk_a);
+    walk_le_q <= length_at(walk_e);
+    walk_da_q <= dist_at(walk_a);
+    walk_de_q <= dist_at(walk_e);
+  end
+
+  // Walk stage 2: low half of the gain, length and header bits
+  logic [  HalfDistW:0] gain_low_q;
+  logic [HalfDistW-1:0] gain_de_high_q;
+  logic [HalfDistW-1:0] gain_da_high_q;
+  logic [  LenSumW-1:0] spent_q;
+  logic [  HeaderW-1:0] header_q;
+  logic [  HeaderW-1:0] first_units;
+
+  assign first_units = HeaderW'(width_q) - HeaderW'(2) + HeaderW'(info.zero_planes) +
+      HeaderW'(info.block.tree_levels) + HeaderW'(17) * HeaderW'(layers_m1);
+
+  always_ff @(posedge clk) begin
+    gain_low_q <= {1'b0, walk_de_q[HalfDistW-1:0]} - {1'b0, walk_da_q[HalfDistW-1:0]};
+    gain_de_high_q <= walk_de_q[DistSumW-1:HalfDistW];
+    gain_da_high_q <= walk_da_q[DistSumW-1:HalfDistW];
+    spent_q <= walk_le_q - walk_la_q;
+    header_q       <= HeaderW'(walk_end_q[0] - walk_first_q[0]) * HeaderW'(width_q) +
+        HeaderW'(codeword_bits(
+        walk_end_q[0]
+    )) - HeaderW'(codeword_bits(
+        walk_first_q[0]
+    )) + (walk_first_q[0] == '0 ? first_units : '0);
+  end
+
+  // Walk stage 3: high half of the gain with the borrow, and the cost
+  logic signed [  HalfDistW:0] gain_high_q;
+  logic        [HalfDistW-1:0] gain_low_part_q;
+  logic        [    CostW-1:0] cost_q;
+  logic        [  LenSumW-1:0] spent_part_q;
+
+  always_ff @(posedge clk) begin
+    gain_high_q <= $signed(
+        {gain_de_high_q[HalfDistW-1], gain_de_high_q}
+    ) - $signed(
+        {gain_da_high_q[HalfDistW-1], gain_da_high_q}
+    ) - (HalfDistW + 1)'(gain_low_q[HalfDistW]);
+    gain_low_part_q <= gain_low_q[HalfDistW-1:0];
+    cost_q <= CostW'(spent_q) * CostW'(UnitsPerByte) + CostW'(header_q);
+    spent_part_q <= spent_q;
+  end
+
+  // Walk stage 4: top bits and mantissas of the gain and the length
+  logic [ DistSumW:0] gain;
+  logic [        5:0] gain_top;
+  logic [        4:0] gain_mantissa;
+  logic [        4:0] spent_top;
+  logic [        4:0] spent_mantissa;
+  logic [LenSumW-1:0] spent_floor;
+  logic               gain_positive;
+  logic [        5:0] gain_top_q;
+  logic [        4:0] gain_mantissa_q;
+  logic [        4:0] spent_top_q;
+  logic [        4:0] spent_mantissa_q;
+  logic               gain_positive_q;
+  logic [  CostW-1:0] cost_part_q;
+
+  assign gain          = {gain_high_q, gain_low_part_q};
+  assign gain_positive = !gain_high_q[HalfDistW] && gain != '0;
+  assign spent_floor   = spent_part_q == '0 ? LenSumW'(1) : spent_part_q;
+
+  always_comb begin
+    gain_top = '0;
+    for (int unsigned k = 0; k < DistSumW; k++) begin
+      if (gain[k]) gain_top = 6'(k);
+    end
+    spent_top = '0;
+    for (int unsigned k = 0; k < LenSumW; k++) begin
+      if (spent_floor[k]) spent_top = 5'(k);
+    end
+  end
+
+  assign gain_mantissa = gain_top >= 6'd5 ? 5'(gain[DistSumW-1:0] >> (gain_top - 6'd5)) :
+      5'(gain[DistSumW-1:0] << (6'd5 - gain_top));
+  assign spent_mantissa = spent_top >= 5'd5 ? 5'(spent_floor >> (spent_top - 5'd5)) :
+      5'(spent_floor << (5'd5 - spent_top));
+
+  always_ff @(posedge clk) begin
+    gain_top_q       <= gain_top;
+    gain_mantissa_q  <= gain_mantissa;
+    spent_top_q      <= spent_top;
+    spent_mantissa_q <= spent_mantissa;
+    gain_positive_q  <= gain_positive;
+    cost_part_q      <= cost_q;
+  end
+
+  // Walk stage 5: slope in the log2 domain; the table entry is below 256, so
+  // L(x) is the top bit position and the entry side by side
+  logic signed [SlopeW-1:0] slope;
+  logic signed [SlopeW-1:0] slope_q;
+  logic        [ CostW-1:0] cost_last_q;
+
+  assign slope = gain_positive_q ? $signed(
+      {2'b00, gain_top_q, log2_table(gain_mantissa_q)}
+  ) - $signed(
+      {3'b000, spent_top_q, log2_table(spent_mantissa_q)}
+  ) : LowestSlope;
+
+  always_ff @(posedge clk) begin
+    slope_q     <= slope;
+    cost_last_q <= cost_part_q;
+  end
+
+  // Walk stage 6: the bin, never above the bin of the block's previous group
+  logic [BinW-1:0] bin;
+  logic [BinW-1:0] bin_q;
+
+  assign bin = {~slope_q[SlopeW-1], slope_q[SlopeW-2:SlopeBinShift]};
+
+  always_ff @(posedge clk) begin
+    if (walk_valid_q[WalkDepth-2]) begin
+      bin_q <= walk_first_group_q[WalkDepth-2] || bin < bin_q ? bin : bin_q;
+    end
+    group.first_pass <= walk_first_q[WalkDepth-2];
+    group.end_pass   <= walk_end_q[WalkDepth-2];
+    group.cost       <= cost_last_q;
+  end
+
+  assign group.bin   = bin_q;
+  assign group_valid = walk_valid_q[WalkDepth-1];
+  assign group_has   = walk_has_q[WalkDepth-1];
+  assign group_final = walk_final_q[WalkDepth-1];
+
+endmodule
