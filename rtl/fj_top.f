@@ -9,4 +9,7 @@
 -f rtl/rdest/rdest.f
 -f rtl/t1/t1.f
 -f rtl/mq/mq.f
+-f rtl/rate/rate.f
+-f rtl/t2/t2.f
+-f rtl/out/out.f
 rtl/fj_top.sv

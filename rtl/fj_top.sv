@@ -89,6 +89,10 @@ module fj_top
   fj_slot_rd_if slot_rd[NumCoders] ();
   fj_sym_if coder_sym[NumCoders] ();
   fj_alloc_if alloc ();
+  fj_stream_if #(.T(frame_decision_t)) frame_decided ();
+  fj_stream_if #(.T(block_keep_t)) block_keep ();
+  fj_stream_if #(.T(out_chunk_t)) out_chunk ();
+  fj_pulse_if #(.T(frame_ref_t)) ring_drop ();
 
   // register file
   fj_csr u_csr (
@@ -250,57 +254,50 @@ module fj_top
       .event_out(unit_event[EventSourceMq])
   );
 
-  // Ports whose units are not part of this build are held idle, so the
-  // landed units elaborate against their final interfaces.
-  assign ring.commit_valid   = 1'b0;
-  assign ring.commit_channel = '0;
-  assign ring.commit_pointer = '0;
+  // The quantizer's frame-context reader idles until the irreversible steps are read
+  assign ctx_rd[ContextReaderCbuild].req_valid = 1'b0;
+  assign ctx_rd[ContextReaderCbuild].req_channel = '0;
+  assign ctx_rd[ContextReaderCbuild].req_context = '0;
+  assign ctx_rd[ContextReaderCbuild].req_word = '0;
 
-  for (genvar reader = 0; reader < NumContextReaders; reader++) begin : g_idle_reader
-    if (reader != ContextReaderRdest && reader != ContextReaderSched) begin : g_idle
-      assign ctx_rd[reader].req_valid = 1'b0;
-      assign ctx_rd[reader].req_channel = '0;
-      assign ctx_rd[reader].req_context = '0;
-      assign ctx_rd[reader].req_word = '0;
-    end
-  end
+  // per-frame budget and trimming
+  fj_rate u_rate (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .frame_coded  (frame_coded),
+      .ctx_rd       (ctx_rd[ContextReaderRate]),
+      .mem_rd       (mem_rd[ReadClientRate]),
+      .frame_decided(frame_decided),
+      .block_keep   (block_keep),
+      .feedback     (rate_feedback),
+      .poison       (poison[PoisonRate])
+  );
 
-  assign rate_feedback.valid = 1'b0;
-  assign rate_feedback.data = '0;
-  assign frame_coded.ready = 1'b1;
-  assign tile_written.valid = 1'b0;
-  assign tile_written.data = '0;
-  assign frame_done.valid = 1'b0;
-  assign frame_done.data = '0;
-  assign completion[ComplSourceOut].valid = 1'b0;
-  assign completion[ComplSourceOut].data = '0;
-  assign poison[PoisonRate].valid = 1'b0;
-  assign poison[PoisonRate].data = '0;
-  assign poison[PoisonT2].valid = 1'b0;
-  assign poison[PoisonT2].data = '0;
+  // packet builder
+  fj_t2 u_t2 (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .frame_decided(frame_decided),
+      .block_keep   (block_keep),
+      .ctx_rd       (ctx_rd[ContextReaderT2]),
+      .mem_rd       (mem_rd[ReadClientT2]),
+      .ring_drop    (ring_drop),
+      .chunk        (out_chunk),
+      .poison       (poison[PoisonT2])
+  );
 
-  for (
-      genvar client = ReadClientReadback + 1; client < NumReadClients; client++
-  ) begin : g_idle_read
-    assign mem_rd[client].ar_valid = 1'b0;
-    assign mem_rd[client].ar_addr  = '0;
-    assign mem_rd[client].ar_len   = '0;
-    assign mem_rd[client].ar_tag   = '0;
-    assign mem_rd[client].r_ready  = 1'b1;
-  end
-
-  for (
-      genvar client = WriteClientCoder + 1; client < NumWriteClients; client++
-  ) begin : g_idle_write
-    assign mem_wr[client].aw_valid = 1'b0;
-    assign mem_wr[client].aw_addr  = '0;
-    assign mem_wr[client].aw_len   = '0;
-    assign mem_wr[client].aw_tag   = '0;
-    assign mem_wr[client].w_valid  = 1'b0;
-    assign mem_wr[client].w_data   = '0;
-    assign mem_wr[client].w_strb   = '0;
-    assign mem_wr[client].w_last   = 1'b0;
-    assign mem_wr[client].b_ready  = 1'b1;
-  end
+  // markers, tile-parts and output rings
+  fj_out u_out (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .chunk       (out_chunk),
+      .ctx_rd      (ctx_rd[ContextReaderOut]),
+      .mem_wr      (mem_wr[WriteClientOut]),
+      .ring        (ring),
+      .completion  (completion[ComplSourceOut]),
+      .ring_drop   (ring_drop),
+      .tile_written(tile_written),
+      .frame_done  (frame_done)
+  );
 
 endmodule

@@ -10,3 +10,6 @@
 -f rtl/rdest/sva/sva.f
 -f rtl/t1/sva/sva.f
 -f rtl/mq/sva/sva.f
+-f rtl/rate/sva/sva.f
+-f rtl/t2/sva/sva.f
+-f rtl/out/sva/sva.f
