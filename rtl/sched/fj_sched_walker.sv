@@ -52,7 +52,7 @@ module fj_sched_walker
     output ring_cfg_t               ring
 );
 
-  localparam int unsigned NumReadWords = 17;
+  localparam int unsigned NumReadWords = 18;
   localparam int unsigned ReadIndexW = 5;
 
   typedef enum logic [3:0] {
@@ -93,6 +93,7 @@ module fj_sched_walker
   logic          [NumComponents-1:0][AxiAddrW-1:0] plane_q;
   logic          [NumComponents-1:0][ StrideW-1:0] stride_q;
   logic          [             31:0]               tag_q;
+  logic          [RegCfgQuantGuardWidth-1:0]       guard_q;
 
   // Reads
   logic          [   ReadIndexW-1:0]               issue_q;
@@ -171,6 +172,7 @@ module fj_sched_walker
       5'd13:   read_word = FcStride0;
       5'd14:   read_word = FcStride1;
       5'd15:   read_word = FcStride2;
+      5'd16:   read_word = FcQuant;
       default: read_word = FcTag;
     endcase
   endfunction
@@ -292,6 +294,7 @@ module fj_sched_walker
         5'd13: stride_q[0] <= ctx_rsp_data[StrideW-1:0];
         5'd14: stride_q[1] <= ctx_rsp_data[StrideW-1:0];
         5'd15: stride_q[2] <= ctx_rsp_data[StrideW-1:0];
+        5'd16: guard_q <= ctx_rsp_data[RegCfgQuantGuardLsb+:RegCfgQuantGuardWidth];
         default: tag_q <= ctx_rsp_data;
       endcase
     end
@@ -325,6 +328,8 @@ module fj_sched_walker
     if (mct == MCT_RCT && filter != FILTER_53) config_ok = 1'b0;
     if (mct == MCT_ICT && filter != FILTER_97) config_ok = 1'b0;
     if (levels > LevelW'(MaxLevels)) config_ok = 1'b0;
+    // The reversible path needs two guard bits, so no block exceeds Mb planes
+    if (filter == FILTER_53 && guard_q < RegCfgQuantGuardWidth'(2)) config_ok = 1'b0;
     if (order > 3'd4) config_ok = 1'b0;
     if (frame_width_q == '0 || frame_width_q > CoordW'(4096)) config_ok = 1'b0;
     if (frame_height_q == '0 || frame_height_q > CoordW'(4096)) config_ok = 1'b0;
