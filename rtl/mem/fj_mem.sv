@@ -1,7 +1,9 @@
 // DRAM port: read and write arbiters in front of the one AXI4 master. Each
 // side arbitrates its clients round robin, splits bursts at 4 KiB boundaries
 // and returns responses to the client named in the ID. Every valid and ready
-// at both boundaries comes from a register and stays low during reset.
+// at both boundaries comes from a register and stays low during reset. A
+// client must take every R beat and B response in the cycle it is offered,
+// so r_ready and b_ready are only checked, never used.
 module fj_mem
   import fj_pkg::*;
 (
@@ -47,7 +49,10 @@ module fj_mem
   logic  [ NumReadClients-1:0][ MemLenW-1:0] read_ar_len;
   logic  [ NumReadClients-1:0][ MemTagW-1:0] read_ar_tag;
   logic  [ NumReadClients-1:0]               read_r_valid;
+  // verilator lint_off UNUSEDSIGNAL
+  // Read only by the bound checker, which asserts that every beat is taken
   logic  [ NumReadClients-1:0]               read_r_ready;
+  // verilator lint_on UNUSEDSIGNAL
   logic  [ NumReadClients-1:0][AxiDataW-1:0] read_r_data;
   logic  [ NumReadClients-1:0]               read_r_last;
   logic  [ NumReadClients-1:0]               read_r_error;
@@ -66,7 +71,10 @@ module fj_mem
   logic  [NumWriteClients-1:0]               write_w_last;
   // verilator lint_on UNUSEDSIGNAL
   logic  [NumWriteClients-1:0]               write_b_valid;
+  // verilator lint_off UNUSEDSIGNAL
+  // Read only by the bound checker, which asserts that every response is taken
   logic  [NumWriteClients-1:0]               write_b_ready;
+  // verilator lint_on UNUSEDSIGNAL
   logic  [NumWriteClients-1:0]               write_b_error;
   logic  [NumWriteClients-1:0][ MemTagW-1:0] write_b_tag;
 
@@ -124,7 +132,6 @@ module fj_mem
       .client_ar_len  (read_ar_len),
       .client_ar_tag  (read_ar_tag),
       .client_r_valid (read_r_valid),
-      .client_r_ready (read_r_ready),
       .client_r_data  (read_r_data),
       .client_r_last  (read_r_last),
       .client_r_error (read_r_error),
@@ -158,7 +165,6 @@ module fj_mem
       .client_w_data  (write_w_data),
       .client_w_strb  (write_w_strb),
       .client_b_valid (write_b_valid),
-      .client_b_ready (write_b_ready),
       .client_b_error (write_b_error),
       .client_b_tag   (write_b_tag),
       .m_axi_awvalid  (m_axi_awvalid),

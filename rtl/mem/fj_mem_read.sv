@@ -1,8 +1,10 @@
 // Read side of the DRAM port. Client requests wait in skid buffers, a
 // round-robin arbiter feeds the request stage, and pieces leave through a
-// registered AR slice. R beats are registered on entry and steered by RID
-// to a two-entry buffer per client. The last beat of the first piece of a
-// split burst reaches its client without r_last.
+// registered AR slice. R beats pass through two registers, the second one
+// shared by the clients with a valid per client, and are never held back,
+// because every client reserves room for a burst before its request. The
+// last beat of the first piece of a split burst reaches its client without
+// r_last.
 module fj_mem_read
   import fj_pkg::*;
 (
@@ -15,7 +17,6 @@ module fj_mem_read
     input  logic  [NumReadClients-1:0][ MemLenW-1:0] client_ar_len,
     input  logic  [NumReadClients-1:0][ MemTagW-1:0] client_ar_tag,
     output logic  [NumReadClients-1:0]               client_r_valid,
-    input  logic  [NumReadClients-1:0]               client_r_ready,
     output logic  [NumReadClients-1:0][AxiDataW-1:0] client_r_data,
     output logic  [NumReadClients-1:0]               client_r_last,
     output logic  [NumReadClients-1:0]               client_r_error,
@@ -69,7 +70,7 @@ module fj_mem_read
 
   logic         [NumReadClients-1:0] request_valid;
   logic         [NumReadClients-1:0] request_ready;
-  request_t                          request           [NumReadClients];
+  request_t                          request          [NumReadClients];
   logic         [NumReadClients-1:0] request_in_ready;
   logic                              grant_valid;
   logic         [NumReadClients-1:0] grant;
@@ -80,15 +81,13 @@ module fj_mem_read
   logic                              piece_ready;
   piece_t                            piece;
   piece_t                            ar_out;
-  logic                              response_in_ready;
-  logic                              response_valid;
-  logic                              response_ready;
-  beat_t                             response;
+  logic                              response_valid_q;
+  beat_t                             response_q;
   logic         [    MemClientW-1:0] response_client;
   logic         [       IdSpace-1:0] hidden;
   logic                              response_pop;
-  logic         [NumReadClients-1:0] beat_in_ready;
-  client_beat_t                      client_beat       [NumReadClients];
+  logic         [NumReadClients-1:0] beat_valid_q;
+  client_beat_t                      beat_q;
 
   // Client requests
   for (genvar client = 0; client < NumReadClients; client++) begin : g_request
@@ -144,8 +143,8 @@ module fj_mem_read
       .out_id    (piece.id),
       .out_addr  (piece.addr),
       .out_len   (piece.len),
-      .done_valid(response_pop && response.last),
-      .done_id   (response.id),
+      .done_valid(response_pop && response_q.last),
+      .done_id   (response_q.id),
       .hidden    (hidden)
   );
 
@@ -170,51 +169,54 @@ module fj_mem_read
   assign m_axi_arburst = BurstIncr;
 
   // R entry
-  fj_skid #(
-      .WIDTH($bits(beat_t))
-  ) u_r_skid (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (m_axi_rvalid && enable),
-      .in_ready (response_in_ready),
-      .in_data  ({m_axi_rid, m_axi_rdata, m_axi_rresp, m_axi_rlast}),
-      .out_valid(response_valid),
-      .out_ready(response_ready),
-      .out_data (response)
-  );
+  // RREADY stays high out of reset. No client may refuse a beat, so the
+  // response path never stalls.
+  assign m_axi_rready = enable;
 
-  assign m_axi_rready = response_in_ready && enable;
+  always_ff @(posedge clk) begin
+    if (!rst_n) response_valid_q <= 1'b0;
+    else response_valid_q <= m_axi_rvalid && m_axi_rready;
+  end
+
+  always_ff @(posedge clk) begin
+    if (m_axi_rvalid && m_axi_rready)
+      response_q <= {m_axi_rid, m_axi_rdata, m_axi_rresp, m_axi_rlast};
+  end
 
   // R steering
-  assign response_client = response.id[AxiIdW-1-:MemClientW];
-  assign response_ready  = beat_in_ready[response_client];
-  assign response_pop    = response_valid && response_ready;
+  // The split record is read one cycle after the beat entered, so the last
+  // beat of a first piece has already updated it when the next piece of the
+  // same ID arrives.
+  assign response_client = response_q.id[AxiIdW-1-:MemClientW];
+  assign response_pop    = response_valid_q;
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beat_valid_q <= '0;
+    end else begin
+      for (int client = 0; client < NumReadClients; client++) begin
+        beat_valid_q[client] <= response_valid_q && response_client == MemClientW'(client);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (response_valid_q) begin
+      beat_q.tag   <= response_q.id[MemTagW-1:0];
+      beat_q.data  <= response_q.data;
+      beat_q.error <= response_q.resp[1];
+      beat_q.last  <= response_q.last && !hidden[response_q.id];
+    end
+  end
+
+  assign client_r_valid = beat_valid_q;
+
+  // r_last is gated with valid, so it is known from reset on
   for (genvar client = 0; client < NumReadClients; client++) begin : g_beat
-    client_beat_t beat_in;
-
-    assign beat_in.tag   = response.id[MemTagW-1:0];
-    assign beat_in.data  = response.data;
-    assign beat_in.error = response.resp[1];
-    assign beat_in.last  = response.last && !hidden[response.id];
-
-    fj_skid #(
-        .WIDTH($bits(client_beat_t))
-    ) u_beat_skid (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .in_valid (response_valid && response_client == MemClientW'(client)),
-        .in_ready (beat_in_ready[client]),
-        .in_data  (beat_in),
-        .out_valid(client_r_valid[client]),
-        .out_ready(client_r_ready[client]),
-        .out_data (client_beat[client])
-    );
-
-    assign client_r_data[client]  = client_beat[client].data;
-    assign client_r_last[client]  = client_beat[client].last;
-    assign client_r_error[client] = client_beat[client].error;
-    assign client_r_tag[client]   = client_beat[client].tag;
+    assign client_r_data[client]  = beat_q.data;
+    assign client_r_last[client]  = beat_valid_q[client] && beat_q.last;
+    assign client_r_error[client] = beat_q.error;
+    assign client_r_tag[client]   = beat_q.tag;
   end
 
 endmodule

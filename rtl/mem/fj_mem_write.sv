@@ -3,7 +3,8 @@
 // client and length, and the W stage takes exactly that many beats from that
 // client, so W follows AW order and never runs ahead of its address. B
 // responses of a split burst are merged into one, with the first piece's
-// error held per ID.
+// error held per ID, and every client takes its responses at once, so the B
+// path never stalls.
 module fj_mem_write
   import fj_pkg::*;
 (
@@ -20,7 +21,6 @@ module fj_mem_write
     input  logic  [NumWriteClients-1:0][AxiDataW-1:0] client_w_data,
     input  logic  [NumWriteClients-1:0][AxiStrbW-1:0] client_w_strb,
     output logic  [NumWriteClients-1:0]               client_b_valid,
-    input  logic  [NumWriteClients-1:0]               client_b_ready,
     output logic  [NumWriteClients-1:0]               client_b_error,
     output logic  [NumWriteClients-1:0][ MemTagW-1:0] client_b_tag,
     output logic                                      m_axi_awvalid,
@@ -113,19 +113,19 @@ module fj_mem_write
   logic                                   axi_beat_ready;
   axi_beat_t                              axi_beat;
   axi_beat_t                              w_out;
-  logic                                   response_in_ready;
-  logic                                   response_valid;
-  logic                                   response_ready;
-  response_t                              response;
+  logic                                   response_valid_q;
+  response_t                              response_q;
   logic             [     MemClientW-1:0] response_client;
   logic                                   response_known;
   logic                                   response_error;
   logic                                   response_hidden;
   logic             [        IdSpace-1:0] hidden;
   logic                                   response_pop;
-  logic             [    ClientSpace-1:0] client_in_ready;
   logic             [        IdSpace-1:0] first_error_q;
-  client_response_t                       client_response   [NumWriteClients];
+  // One response register serves every client, with a valid per client,
+  // because a response is never held back
+  logic             [NumWriteClients-1:0] client_valid_q;
+  client_response_t                       client_response_q;
 
   // Client requests
   for (genvar client = 0; client < NumWriteClients; client++) begin : g_request
@@ -189,7 +189,7 @@ module fj_mem_write
       .out_addr  (piece.addr),
       .out_len   (piece.len),
       .done_valid(response_pop && response_known),
-      .done_id   (response.id),
+      .done_id   (response_q.id),
       .hidden    (hidden)
   );
 
@@ -293,66 +293,62 @@ module fj_mem_write
       .out_data (w_out)
   );
 
-  assign m_axi_wdata = w_out.data;
-  assign m_axi_wstrb = w_out.strb;
+  assign m_axi_wdata  = w_out.data;
+  assign m_axi_wstrb  = w_out.strb;
   // Gated with valid so WLAST is known from reset, when the skid data is not
-  assign m_axi_wlast = m_axi_wvalid && w_out.last;
+  assign m_axi_wlast  = m_axi_wvalid && w_out.last;
 
   // B entry
-  fj_skid #(
-      .WIDTH($bits(response_t))
-  ) u_b_skid (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (m_axi_bvalid && enable),
-      .in_ready (response_in_ready),
-      .in_data  ({m_axi_bid, m_axi_bresp}),
-      .out_valid(response_valid),
-      .out_ready(response_ready),
-      .out_data (response)
-  );
+  // BREADY stays high out of reset, because no client may refuse a response
+  assign m_axi_bready = enable;
 
-  assign m_axi_bready = response_in_ready && enable;
+  always_ff @(posedge clk) begin
+    if (!rst_n) response_valid_q <= 1'b0;
+    else response_valid_q <= m_axi_bvalid && m_axi_bready;
+  end
+
+  always_ff @(posedge clk) begin
+    if (m_axi_bvalid && m_axi_bready) response_q <= {m_axi_bid, m_axi_bresp};
+  end
 
   // B merge and steering
   // A BID of a client that does not exist is dropped without counting, so a
   // faulty interconnect cannot underflow the outstanding count.
-  assign response_client = response.id[AxiIdW-1-:MemClientW];
+  assign response_client = response_q.id[AxiIdW-1-:MemClientW];
   assign response_known  = response_client < MemClientW'(NumWriteClients);
-  assign response_hidden = hidden[response.id];
-  assign response_error  = response.resp[1] || first_error_q[response.id];
-  assign response_ready  = !response_known || response_hidden || client_in_ready[response_client];
-  assign response_pop    = response_valid && response_ready;
+  assign response_hidden = hidden[response_q.id];
+  assign response_error  = response_q.resp[1] || first_error_q[response_q.id];
+  assign response_pop    = response_valid_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       first_error_q <= '0;
     end else if (response_pop && response_known) begin
-      first_error_q[response.id] <= response_hidden && response.resp[1];
+      first_error_q[response_q.id] <= response_hidden && response_q.resp[1];
     end
   end
 
-  for (genvar client = 0; client < ClientSpace; client++) begin : g_response
-    if (client < NumWriteClients) begin : g_client
-      fj_skid #(
-          .WIDTH($bits(client_response_t))
-      ) u_response_skid (
-          .clk(clk),
-          .rst_n(rst_n),
-          .in_valid (response_valid && response_known && !response_hidden &&
-                     response_client == MemClientW'(client)),
-          .in_ready(client_in_ready[client]),
-          .in_data({response.id[MemTagW-1:0], response_error}),
-          .out_valid(client_b_valid[client]),
-          .out_ready(client_b_ready[client]),
-          .out_data(client_response[client])
-      );
-
-      assign client_b_error[client] = client_response[client].error;
-      assign client_b_tag[client]   = client_response[client].tag;
-    end else begin : g_none
-      assign client_in_ready[client] = 1'b0;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      client_valid_q <= '0;
+    end else begin
+      for (int client = 0; client < NumWriteClients; client++) begin
+        client_valid_q[client] <= response_pop && !response_hidden &&
+            response_client == MemClientW'(client);
+      end
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (response_pop)
+      client_response_q <= '{tag: response_q.id[MemTagW-1:0], error: response_error};
+  end
+
+  assign client_b_valid = client_valid_q;
+
+  for (genvar client = 0; client < NumWriteClients; client++) begin : g_response
+    assign client_b_error[client] = client_response_q.error;
+    assign client_b_tag[client]   = client_response_q.tag;
   end
 
 endmodule

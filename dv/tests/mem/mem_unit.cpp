@@ -1,4 +1,6 @@
-// Random traffic of every fj_mem client against the AXI4 memory model
+// Random traffic of every fj_mem client against the AXI4 memory model. Clients
+// take every response at once, as the port requires, and a read client issues a
+// burst only when its buffer has room for the whole burst.
 #include <algorithm>
 #include <array>
 #include <cinttypes>
@@ -125,6 +127,7 @@ struct Burst {
 
 struct Stats {
   uint64_t read_bursts = 0;
+  uint64_t read_room_waits = 0;  // cycles a drawn burst waited for room in its buffer
   uint64_t read_beats = 0;
   uint64_t read_error_beats = 0;
   uint64_t write_bursts = 0;
@@ -136,10 +139,12 @@ struct Stats {
 
 struct Knobs {
   double request_gap = 0.3;
-  double ready_stall = 0.3;
+  double consume_stall = 0.3;  // chance that a read client's consumer skips a cycle
   double crossing = 0.25;
   bool full_bursts = false;
   bool enabled = true;
+  std::array<unsigned, kReadClients> buffer_beats{{256, 256, 256, 256}};
+  std::array<bool, kReadClients> consumer_stopped{};
 };
 
 uint64_t serial_counter = 0;
@@ -183,9 +188,14 @@ class MemBench : public fj::Agent {
     return total;
   }
 
-  // Beats on the AXI data channels, for the throughput window
+  // Beats on the AXI data channels and at the read clients, for the throughput windows
   uint64_t axi_r_beats = 0;
   uint64_t axi_w_beats = 0;
+  std::array<uint64_t, kReadClients> client_r_beats{};
+  std::array<uint64_t, kReadClients> client_ar_pieces{};
+
+  unsigned buffered(unsigned client) const { return buffered_[client]; }
+  bool read_idle(unsigned client) const { return reads_[client].empty() && !read_request_[client].valid; }
 
   void drive(const Tick& tick) override {
     if (tick.in_reset) {
@@ -194,6 +204,7 @@ class MemBench : public fj::Agent {
     }
     for (unsigned c = 0; c < kReadClients; ++c) drive_read_client(c);
     for (unsigned c = 0; c < kWriteClients; ++c) drive_write_client(c);
+    first_cycle_ = false;
   }
 
   void commit(const Tick& tick) override {
@@ -210,6 +221,7 @@ class MemBench : public fj::Agent {
     for (unsigned c = 0; c < kReadClients; ++c) {
       reads_[c].clear();
       read_request_[c] = Request();
+      buffered_[c] = reserved_[c] = 0;
     }
     for (unsigned c = 0; c < kWriteClients; ++c) {
       writes_[c].clear();
@@ -219,6 +231,7 @@ class MemBench : public fj::Agent {
     }
     axi_aw_seen_ = axi_w_bursts_ = 0;
     axi_w_open_ = false;
+    first_cycle_ = true;
     clear_inputs();
   }
 
@@ -229,6 +242,7 @@ class MemBench : public fj::Agent {
  private:
   struct Request {
     bool valid = false;
+    bool drawn = false;  // read: burst drawn, waiting for room
     Burst burst;
   };
 
@@ -287,17 +301,29 @@ class MemBench : public fj::Agent {
 
   // Read clients
 
+  // A burst is presented only once the buffer has room for all its beats, and
+  // that room stays reserved until the consumer has taken them. The first cycle
+  // after each reset presents a request on every client.
   void drive_read_client(unsigned c) {
     Request& request = read_request_[c];
-    if (!request.valid && knobs_.enabled && !rng_.chance(knobs_.request_gap)) {
-      request.valid = true;
-      request.burst = new_burst(c, false);
+    if (!request.valid && knobs_.enabled && (first_cycle_ || !rng_.chance(knobs_.request_gap))) {
+      if (!request.drawn) {
+        request.burst = new_burst(c, false);
+        request.drawn = true;
+      }
+      if (reserved_[c] + request.burst.beats <= knobs_.buffer_beats[c]) {
+        request.valid = true;
+        request.drawn = false;
+        reserved_[c] += request.burst.beats;
+      } else {
+        ++stats_.read_room_waits;
+      }
     }
     set_bits(top_.rd_ar_valid, c, 1, request.valid);
     set_bits(top_.rd_ar_addr, c * kAddrW, kAddrW, request.burst.address);
     set_bits(top_.rd_ar_len, c * kLenW, kLenW, request.burst.beats - 1);
     set_bits(top_.rd_ar_tag, c * kTagW, kTagW, request.burst.tag);
-    set_bits(top_.rd_r_ready, c, 1, !rng_.chance(knobs_.ready_stall));
+    set_bits(top_.rd_r_ready, c, 1, 1);
   }
 
   void commit_read_client(unsigned c) {
@@ -316,7 +342,17 @@ class MemBench : public fj::Agent {
       ++stats_.read_bursts;
     }
 
+    // the consumer takes one beat a cycle unless stalled or stopped
+    if (buffered_[c] > 0 && !knobs_.consumer_stopped[c] && !rng_.chance(knobs_.consume_stall)) {
+      --buffered_[c];
+      --reserved_[c];
+    }
+
     if (!(get_bits(top_.rd_r_valid, c, 1) && get_bits(top_.rd_r_ready, c, 1))) return;
+    ++client_r_beats[c];
+    checker_.check(buffered_[c] < reserved_[c], "mem rd%u: beat beyond the room reserved (%u buffered of %u)", c,
+                   buffered_[c], reserved_[c]);
+    ++buffered_[c];
     const unsigned tag = get_bits(top_.rd_r_tag, c * kTagW, kTagW);
     const bool last = get_bits(top_.rd_r_last, c, 1);
     const bool error = get_bits(top_.rd_r_error, c, 1);
@@ -353,7 +389,7 @@ class MemBench : public fj::Agent {
 
   void drive_write_client(unsigned c) {
     Request& request = write_request_[c];
-    if (!request.valid && knobs_.enabled && !rng_.chance(knobs_.request_gap)) {
+    if (!request.valid && knobs_.enabled && (first_cycle_ || !rng_.chance(knobs_.request_gap))) {
       request.valid = true;
       request.burst = new_burst(c, true);
       request.burst.before = mem_.read(request.burst.address, request.burst.beats * kBeatBytes);
@@ -374,7 +410,7 @@ class MemBench : public fj::Agent {
       set_bits(top_.wr_w_last, c, 1, w_beat_[c] + 1 == burst.beats);
     }
     set_bits(top_.wr_w_valid, c, 1, w_valid);
-    set_bits(top_.wr_b_ready, c, 1, !rng_.chance(knobs_.ready_stall));
+    set_bits(top_.wr_b_ready, c, 1, 1);
   }
 
   void commit_write_client(unsigned c) {
@@ -436,6 +472,7 @@ class MemBench : public fj::Agent {
     if (top_.m_axi_arvalid && top_.m_axi_arready) {
       const unsigned id = top_.m_axi_arid;
       match_piece("ar", id, top_.m_axi_araddr, top_.m_axi_arlen + 1u, false);
+      if ((id >> kTagW) < kReadClients) ++client_ar_pieces[id >> kTagW];
     }
     if (top_.m_axi_awvalid && top_.m_axi_awready) {
       const unsigned id = top_.m_axi_awid;
@@ -488,6 +525,9 @@ class MemBench : public fj::Agent {
 
   std::array<Request, kReadClients> read_request_;
   std::array<std::deque<Burst>, kReadClients> reads_;
+  std::array<unsigned, kReadClients> buffered_{};
+  std::array<unsigned, kReadClients> reserved_{};
+  bool first_cycle_ = true;
   std::array<Request, kWriteClients> write_request_;
   std::array<std::deque<Burst>, kWriteClients> writes_;
   std::array<std::deque<Burst>, kWriteClients> w_queue_;
@@ -520,8 +560,13 @@ int main(int argc, char** argv) {
   fj::Sim<Top> sim("mem_unit", argc, argv, 400000);
   Top& top = sim.top();
 
+  // +short=1: reset, the first transfers, one reset in mid-traffic and traffic from
+  // the first cycle after it, for the four-state simulator
+  uint64_t short_run = 0;
+  sim.plusarg("short", short_run);
+
   fj::AxiMemConfig config;
-  config.max_latency = 400;
+  config.max_latency = short_run ? 100 : 400;
   for (unsigned client = 0; client < kReadClients; ++client)
     config.clients.push_back({"client" + std::to_string(client), client * kTags, client * kTags + kTags - 1,
                               client * kClientWindow, kClientWindow});
@@ -542,75 +587,132 @@ int main(int argc, char** argv) {
     bench.knobs().enabled = true;
   };
 
+  // small client buffers, so that bursts wait for room
+  bench.knobs().buffer_beats = {{16, 32, 48, 64}};
+
   sim.reset(10);
 
   // random traffic, backpressure everywhere
-  sim.step(60000);
+  sim.step(short_run ? 1500 : 60000);
   drain(20000);
 
-  // same with no client backpressure and short gaps
-  bench.knobs().ready_stall = 0.0;
-  bench.knobs().request_gap = 0.05;
-  sim.step(20000);
-  drain(20000);
-
-  // reset in mid-traffic, then traffic again from the first cycle after it
-  bench.knobs().ready_stall = 0.3;
-  bench.knobs().request_gap = 0.3;
-  for (unsigned round = 0; round < 3; ++round) {
-    sim.step(sim.rng().range(2000, 8000));
-    sim.assert_reset();
-    sim.step(sim.rng().range(2, 6));
-    sim.release_reset();
-    sim.step(10000);
+  if (!short_run) {
+    // same with consumers at full rate and short gaps
+    bench.knobs().consume_stall = 0.0;
+    bench.knobs().request_gap = 0.05;
+    sim.step(20000);
     drain(20000);
   }
 
-  // throughput: no backpressure on either side, fixed latency, whole 16-beat bursts
-  fj::AxiMemConfig& memory = mem.config();
-  memory.awready_stall = memory.wready_stall = memory.arready_stall = 0.0;
-  memory.rvalid_gap = memory.bvalid_gap = 0.0;
-  memory.min_latency = memory.max_latency = 64;
-  memory.errors.clear();
-  bench.knobs().ready_stall = 0.0;
-  bench.knobs().request_gap = 0.0;
-  bench.knobs().full_bursts = true;
-  sim.step(2000);
-  const uint64_t window = 8000;
-  const uint64_t r0 = bench.axi_r_beats, w0 = bench.axi_w_beats;
-  sim.step(window);
-  const double read_rate = double(bench.axi_r_beats - r0) / window;
-  const double write_rate = double(bench.axi_w_beats - w0) / window;
-  drain(20000);
+  // reset in mid-traffic, then traffic again from the first cycle after it
+  bench.knobs().consume_stall = 0.3;
+  bench.knobs().request_gap = 0.3;
+  for (unsigned round = 0; round < (short_run ? 1u : 3u); ++round) {
+    sim.step(sim.rng().range(short_run ? 300 : 2000, short_run ? 600 : 8000));
+    sim.assert_reset();
+    sim.step(sim.rng().range(2, 6));
+    sim.release_reset();
+    sim.step(short_run ? 1000 : 10000);
+    drain(20000);
+  }
 
-  // the same with the requirements' DRAM latency, up to 400 cycles
-  memory.min_latency = 1;
-  memory.max_latency = 400;
-  sim.step(3000);
-  const uint64_t r1 = bench.axi_r_beats, w1 = bench.axi_w_beats;
-  sim.step(window);
-  const double read_rate_400 = double(bench.axi_r_beats - r1) / window;
-  const double write_rate_400 = double(bench.axi_w_beats - w1) / window;
-  drain(20000);
+  double read_rate = 0, write_rate = 0, read_rate_400 = 0, write_rate_400 = 0;
+  double others_rate = 0, stopped_write_rate = 0;
+  std::array<double, kReadClients> client_rate{};
+  if (!short_run) {
+    // throughput: no backpressure on either side, fixed latency, whole 16-beat bursts
+    fj::AxiMemConfig& memory = mem.config();
+    memory.awready_stall = memory.wready_stall = memory.arready_stall = 0.0;
+    memory.rvalid_gap = memory.bvalid_gap = 0.0;
+    memory.min_latency = memory.max_latency = 64;
+    memory.errors.clear();
+    bench.knobs().buffer_beats = {{256, 256, 256, 256}};
+    bench.knobs().consume_stall = 0.0;
+    bench.knobs().request_gap = 0.0;
+    bench.knobs().full_bursts = true;
+    sim.step(2000);
+    const uint64_t window = 8000;
+    const uint64_t r0 = bench.axi_r_beats, w0 = bench.axi_w_beats;
+    sim.step(window);
+    read_rate = double(bench.axi_r_beats - r0) / window;
+    write_rate = double(bench.axi_w_beats - w0) / window;
+    drain(20000);
+
+    // the same with the requirements' DRAM latency, up to 400 cycles
+    memory.min_latency = 1;
+    memory.max_latency = 400;
+    sim.step(3000);
+    const uint64_t r1 = bench.axi_r_beats, w1 = bench.axi_w_beats;
+    sim.step(window);
+    read_rate_400 = double(bench.axi_r_beats - r1) / window;
+    write_rate_400 = double(bench.axi_w_beats - w1) / window;
+    drain(20000);
+
+    // one read client stops consuming: its buffer fills and it issues no request, while
+    // the other clients keep the full rate
+    memory.min_latency = memory.max_latency = 64;
+    constexpr unsigned kStopped = 1;
+    sim.step(2000);
+    bench.knobs().consumer_stopped[kStopped] = true;
+    sim.step(2000);
+    sim.check(bench.read_idle(kStopped) && bench.buffered(kStopped) + 16 > bench.knobs().buffer_beats[kStopped],
+              "mem: stopped client still reading (%u beats buffered)", bench.buffered(kStopped));
+    const uint64_t stop_window = 6000;
+    const auto before = bench.client_r_beats;
+    const uint64_t pieces_before = bench.client_ar_pieces[kStopped];
+    const uint64_t w2 = bench.axi_w_beats;
+    sim.step(stop_window);
+    uint64_t others = 0;
+    for (unsigned c = 0; c < kReadClients; ++c) {
+      client_rate[c] = double(bench.client_r_beats[c] - before[c]) / stop_window;
+      if (c != kStopped) others += bench.client_r_beats[c] - before[c];
+    }
+    others_rate = double(others) / stop_window;
+    stopped_write_rate = double(bench.axi_w_beats - w2) / stop_window;
+    sim.check(bench.client_ar_pieces[kStopped] == pieces_before && client_rate[kStopped] == 0.0,
+              "mem: stopped client issued %" PRIu64 " pieces", bench.client_ar_pieces[kStopped] - pieces_before);
+    sim.check(others_rate >= 0.98, "mem: other read clients %.3f beats/cycle while one is stopped", others_rate);
+    sim.check(stopped_write_rate >= 0.98, "mem: writes %.3f beats/cycle while a read client is stopped",
+              stopped_write_rate);
+    for (unsigned c = 0; c < kReadClients; ++c)
+      sim.check(c == kStopped || client_rate[c] >= 0.25, "mem: read client %u %.3f beats/cycle while one is stopped",
+                c, client_rate[c]);
+
+    // once it consumes again, it reads again
+    bench.knobs().consumer_stopped[kStopped] = false;
+    const uint64_t resumed = bench.client_r_beats[kStopped];
+    sim.step(2000);
+    sim.check(bench.client_r_beats[kStopped] - resumed >= 256, "mem: stopped client did not resume");
+    drain(20000);
+  }
 
   bench.final_check();
   const Stats& stats = bench.stats();
-  std::printf("mem: read bursts=%" PRIu64 " beats=%" PRIu64 " error beats=%" PRIu64 " crossing=%" PRIu64 "\n",
-              stats.read_bursts, stats.read_beats, stats.read_error_beats, stats.crossing_reads);
+  std::printf("mem: read bursts=%" PRIu64 " beats=%" PRIu64 " error beats=%" PRIu64 " crossing=%" PRIu64
+              " room waits=%" PRIu64 "\n",
+              stats.read_bursts, stats.read_beats, stats.read_error_beats, stats.crossing_reads,
+              stats.read_room_waits);
   std::printf("mem: write bursts=%" PRIu64 " beats=%" PRIu64 " error bursts=%" PRIu64 " crossing=%" PRIu64 "\n",
               stats.write_bursts, stats.write_beats, stats.write_errors, stats.crossing_writes);
-  std::printf("mem: throughput latency 64: read %.3f write %.3f beats/cycle over %" PRIu64 " cycles\n", read_rate,
-              write_rate, window);
-  std::printf("mem: throughput latency 1..400: read %.3f write %.3f beats/cycle over %" PRIu64 " cycles\n",
-              read_rate_400, write_rate_400, window);
+  if (!short_run) {
+    std::printf("mem: throughput latency 64: read %.3f write %.3f beats/cycle\n", read_rate, write_rate);
+    std::printf("mem: throughput latency 1..400: read %.3f write %.3f beats/cycle\n", read_rate_400,
+                write_rate_400);
+    std::printf("mem: read client 1 stopped: other clients %.3f (%.3f %.3f %.3f) write %.3f beats/cycle\n",
+                others_rate, client_rate[0], client_rate[2], client_rate[3], stopped_write_rate);
+  }
 
   // coverage of the scenario itself, so a run that exercised nothing fails
-  sim.check(stats.crossing_reads > 50 && stats.crossing_writes > 50, "mem: too few 4 KiB crossings");
-  sim.check(stats.read_error_beats > 0 && stats.write_errors > 0, "mem: no error response reached a client");
-  sim.check(mem.max_reads_seen() >= 16, "mem: at most %u reads outstanding seen", mem.max_reads_seen());
+  const uint64_t least = short_run ? 1 : 50;
+  sim.check(stats.crossing_reads >= least && stats.crossing_writes >= least, "mem: too few 4 KiB crossings");
+  sim.check(stats.read_room_waits >= least, "mem: no read burst waited for room in its buffer");
+  if (!short_run) {
+    sim.check(stats.read_error_beats > 0 && stats.write_errors > 0, "mem: no error response reached a client");
+    sim.check(mem.max_reads_seen() >= 16, "mem: at most %u reads outstanding seen", mem.max_reads_seen());
 
-  // one beat per cycle each way with no backpressure
-  sim.check(read_rate >= 0.98, "mem: read throughput %.3f beats/cycle, below one per cycle", read_rate);
-  sim.check(write_rate >= 0.98, "mem: write throughput %.3f beats/cycle, below one per cycle", write_rate);
+    // one beat per cycle each way with no backpressure
+    sim.check(read_rate >= 0.98, "mem: read throughput %.3f beats/cycle, below one per cycle", read_rate);
+    sim.check(write_rate >= 0.98, "mem: write throughput %.3f beats/cycle, below one per cycle", write_rate);
+  }
   return sim.finish();
 }

@@ -96,6 +96,12 @@ module fj_mem_read_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         client_ar_valid[client] |-> client_ar_addr[client][BeatShift-1:0] == '0)
     else $error("%m: read client %0d request not 16-byte aligned", client);
+
+    // Client contract: room for the whole burst is reserved before its
+    // request, so every beat is taken in the cycle it is offered
+    a_beat_taken :
+    assert property (@(posedge clk) disable iff (!rst_n) client_r_valid[client] |-> client_r_ready[client])
+    else $error("%m: read client %0d refused a beat", client);
   end
 
   // Burst rules

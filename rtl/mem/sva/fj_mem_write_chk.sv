@@ -143,6 +143,11 @@ module fj_mem_write_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         client_aw_valid[client] |-> client_aw_addr[client][BeatShift-1:0] == '0)
     else $error("%m: write client %0d request not 16-byte aligned", client);
+
+    // Client contract: every response is taken in the cycle it is offered
+    a_response_taken :
+    assert property (@(posedge clk) disable iff (!rst_n) client_b_valid[client] |-> client_b_ready[client])
+    else $error("%m: write client %0d refused a response", client);
   end
 
   // Burst rules
