@@ -161,7 +161,7 @@ module fj_cbuild_readback
         rows_ok_q[c] <= table_valid_q && table_tile_q.channel == channel_t'(c) &&
             table_tile_q.context_id == query_tile[c].context_id &&
             table_tile_q.tile_index == query_tile[c].tile_index &&
-            rows_done_q[query_subband[c]] >= query_rows[c];
+            rows_done_q[subband_slot(query_subband[c])] >= query_rows[c];
       end
     end
   end

@@ -268,6 +268,6 @@ module fj_cbuild_spill_geometry
   assign done          = stage_last_q[GeometryStages-1];
   assign total_blocks  = block_sum_q;
   assign total_columns = column_sum_q;
-  assign lookup_entry  = table_q[lookup_id];
+  assign lookup_entry  = table_q[subband_slot(lookup_id)];
 
 endmodule

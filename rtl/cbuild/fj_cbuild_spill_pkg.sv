@@ -97,4 +97,10 @@ package fj_cbuild_spill_pkg;
     group_meta_t meta;
   } burst_t;
 
+  // Subband number clamped to the table, so that a read with component 3 in
+  // the high bits never passes the end of the 48 entries
+  function automatic subband_id_t subband_slot(subband_id_t id);
+    return id > subband_id_t'(SubbandEntries - 1) ? subband_id_t'(SubbandEntries - 1) : id;
+  endfunction
+
 endpackage

@@ -135,7 +135,7 @@ module fj_ingest_emit
   assign last_line = line_q == tile_q.height - 1'b1;
   assign tile_last = beat_last && last_component && last_line;
   assign next_component = last_component ? '0 : component_q + 1'b1;
-  assign next_width = tile_q.width[next_component];
+  assign next_width = tile_q.width[component_slot(next_component)];
 
   always_ff @(posedge clk) begin
     if (head_take) begin

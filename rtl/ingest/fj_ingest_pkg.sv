@@ -71,4 +71,10 @@ package fj_ingest_pkg;
   typedef logic [WordSamples-1:0][ContainerW-1:0] ring_word_t;
   typedef logic [1:0][ContainerW-1:0] container_pair_t;
 
+  // Component index clamped to the three components, so that a read by a
+  // two-bit index never passes the end of a per-component array
+  function automatic logic [ComponentW-1:0] component_slot(logic [ComponentW-1:0] component);
+    return component > ComponentW'(NumComponents - 1) ? ComponentW'(NumComponents - 1) : component;
+  endfunction
+
 endpackage

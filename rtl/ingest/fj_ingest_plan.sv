@@ -124,14 +124,14 @@ module fj_ingest_plan
   end
 
   // Line jobs
-  assign current_addr = line_addr_q[component_q];
+  assign current_addr = line_addr_q[component_slot(component_q)];
   assign current_offset = current_addr[BeatShift-1:1];
-  assign current_width = width_q[component_q];
+  assign current_width = width_q[component_slot(component_q)];
   assign span_end = TileWidthW'(current_offset) + current_width - 1'b1;
   assign last_of_line = component_q == last_component_q;
   assign last_line = line_q == height_q - 1'b1;
 
-  assign job_valid = state_q == STATE_LINES && line_ready[component_q];
+  assign job_valid = state_q == STATE_LINES && line_ready[component_slot(component_q)];
   assign job_data = '{
           component: component_q,
           beat_addr: current_addr[AxiAddrW-1:BeatShift],

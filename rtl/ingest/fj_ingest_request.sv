@@ -46,7 +46,7 @@ module fj_ingest_request
   // Next burst of the current line
   assign last_burst = current_q.words <= LineWordsW'(MaxBurst);
   assign burst_words = last_burst ? current_q.words : LineWordsW'(MaxBurst);
-  assign room = free_q[current_q.component] >= RingCountW'(burst_words);
+  assign room = free_q[component_slot(current_q.component)] >= RingCountW'(burst_words);
   assign issue = current_valid_q && tag_available && room && request_ready;
 
   assign job_ready = !current_valid_q || (issue && last_burst);
@@ -69,7 +69,7 @@ module fj_ingest_request
   assign tag_alloc = issue;
   assign tag_alloc_entry = '{
           component: current_q.component,
-          addr: write_ptr_q[current_q.component],
+          addr: write_ptr_q[component_slot(current_q.component)],
           frame: current_q.frame,
           seq: current_q.seq
       };

@@ -116,7 +116,7 @@ module fj_ingest_transform
       red   = integer_t'(shifted_q[0][l]);
       green = integer_t'(shifted_q[1][l]);
       blue  = integer_t'(shifted_q[2][l]);
-      own   = integer_t'(shifted_q[control_q[0].component][l]);
+      own   = integer_t'(shifted_q[component_slot(control_q[0].component)][l]);
       if (control_q[0].rct) begin
         case (control_q[0].component)
           ComponentW'(1): integer_q[l] <= blue - green;
