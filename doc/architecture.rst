@@ -124,6 +124,15 @@ fj_mem gives each client a range of AXI IDs (client in bits 5:4, tag in bits
 with the same ID, so the pieces complete in order and the client never sees
 the split. Writes are granted a whole burst at a time.
 
+Response beats are never held back. A read client issues a request only when
+its own buffer has room for the whole burst, and every client keeps r_ready
+and b_ready high out of reset. fj_mem therefore keeps RREADY and BREADY high
+and passes each R beat and B response through two registers to its client,
+the second one shared by all clients. A client whose buffer is full stops
+issuing requests, and the other clients' responses go on at full rate. The
+bound checker of fj_mem asserts at each client port that every beat and
+response offered is taken in the same cycle.
+
 At 1.75 samples per cycle with 9/7, 10:1 and 10-bit input, the traffic is
 about 8.0 bytes per cycle of reads and 4.5 of writes, against 16 available
 each way:

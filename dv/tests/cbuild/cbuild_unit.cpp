@@ -1223,10 +1223,62 @@ int main(int argc, char** argv) {
   Harness h{sim, memory, feeder, scheduler, coders, monitor, bench, rng.fork(5)};
   sim.reset(10);
 
+  // Resets in mid-traffic, then sends a tile from the first cycle after reset.
+  // The small variant uses small tiles and a shorter latency.
+  const auto reset_phase = [&](bool small) {
+    const unsigned latency = small ? 100 : 400;
+    h.traffic(0.2, latency, 4, kSlots);
+    std::vector<Tile*> before;
+    if (small) {
+      before.push_back(h.tile(spec_of(2, 1, 0, 0, 64, 32, kFormatMono, 2, 5, kNoise), true));
+      before.push_back(h.tile(spec_of(3, 1, 1, 1, 40, 32, kFormatMono, 1, 5, kNoise), false));
+    } else {
+      before.push_back(h.tile(spec_of(2, 1, 0, 0, 128, 64, kFormatYuv444, 3, 5, kNoise), true));
+      before.push_back(h.tile(spec_of(3, 1, 1, 1, 96, 64, kFormatMono, 5, 6, kNoise), false));
+    }
+    h.start(before);
+    const size_t blocks = before[0]->blocks.size() + before[1]->blocks.size();
+    const unsigned target = 1 + static_cast<unsigned>(h.rng.below(blocks / 2));
+    sim.run_until([&] { return before[0]->blocks_filled + before[1]->blocks_filled >= target; });
+    sim.step(h.rng.below(200));
+    std::printf("cbuild: reset at cycle %" PRIu64 " with %u of %zu blocks filled\n", sim.cycle(),
+                before[0]->blocks_filled + before[1]->blocks_filled,
+                before[0]->blocks.size() + before[1]->blocks.size());
+    sim.assert_reset();
+    sim.step(3 + h.rng.below(10));
+    h.end_phase();
+    h.traffic(0.2, latency, 4, kSlots);
+    sim.release_reset();
+    const uint64_t first_cycle = sim.cycle();
+    std::vector<Tile*> after;
+    if (small) {
+      after.push_back(h.tile(spec_of(2, 1, 1, 0, 40, 24, kFormatMono, 2, 5, kNoise), false));
+    } else {
+      after.push_back(h.tile(spec_of(2, 1, 1, 0, 80, 50, kFormatMono, 2, 5, kNoise), false));
+      after.push_back(h.tile(spec_of(3, 0, 0, 0, 64, 40, kFormatYuv422, 1, 6, kSmooth), true));
+    }
+    after.front()->beats_wait_for_command = false;
+    feeder.present_now = true;
+    if (!h.run(after, "after a reset in mid-traffic")) return false;
+    sim.check(after.front()->command_cycle == first_cycle, "test: the first tile after reset went out in cycle %" PRIu64
+              ", not %" PRIu64, after.front()->command_cycle, first_cycle);
+    h.end_phase();
+    return true;
+  };
+
+  // +short=1: the small tile, then a reset in mid-traffic and a tile from the first
+  // cycle after it
+  uint64_t short_run = 0;
+  sim.plusarg("short", short_run);
+
   // one small tile at an odd origin
-  h.traffic(0.2, 400, 4, kSlots);
+  h.traffic(0.2, short_run ? 100 : 400, 4, kSlots);
   if (!h.run({h.tile(spec_of(0, 0, 3, 5, 13, 9, kFormatMono, 2, 5, kNoise), false)}, "small tile")) return sim.finish();
   h.end_phase();
+  if (short_run) {
+    reset_phase(true);
+    return sim.finish();
+  }
 
   // one channel, tiles from small to 512 wide, every level count, both block sizes
   h.traffic(0.2, 400, 8, 4 + static_cast<unsigned>(h.rng.below(kSlots - 3)));
@@ -1288,36 +1340,7 @@ int main(int argc, char** argv) {
   }
   h.end_phase();
 
-  // reset in mid-traffic, then a tile from the first cycle after reset
-  h.traffic(0.2, 400, 4, kSlots);
-  {
-    std::vector<Tile*> before;
-    before.push_back(h.tile(spec_of(2, 1, 0, 0, 128, 64, kFormatYuv444, 3, 5, kNoise), true));
-    before.push_back(h.tile(spec_of(3, 1, 1, 1, 96, 64, kFormatMono, 5, 6, kNoise), false));
-    h.start(before);
-    const size_t blocks = before[0]->blocks.size() + before[1]->blocks.size();
-    const unsigned target = 1 + static_cast<unsigned>(h.rng.below(blocks / 2));
-    sim.run_until([&] { return before[0]->blocks_filled + before[1]->blocks_filled >= target; });
-    sim.step(h.rng.below(200));
-    std::printf("cbuild: reset at cycle %" PRIu64 " with %u of %zu blocks filled\n", sim.cycle(),
-                before[0]->blocks_filled + before[1]->blocks_filled,
-                before[0]->blocks.size() + before[1]->blocks.size());
-    sim.assert_reset();
-    sim.step(3 + h.rng.below(10));
-    h.end_phase();
-    h.traffic(0.2, 400, 4, kSlots);
-    sim.release_reset();
-    const uint64_t first_cycle = sim.cycle();
-    std::vector<Tile*> after;
-    after.push_back(h.tile(spec_of(2, 1, 1, 0, 80, 50, kFormatMono, 2, 5, kNoise), false));
-    after.push_back(h.tile(spec_of(3, 0, 0, 0, 64, 40, kFormatYuv422, 1, 6, kSmooth), true));
-    after.front()->beats_wait_for_command = false;
-    feeder.present_now = true;
-    if (!h.run(after, "after a reset in mid-traffic")) return sim.finish();
-    sim.check(after.front()->command_cycle == first_cycle, "test: the first tile after reset went out in cycle %" PRIu64
-              ", not %" PRIu64, after.front()->command_cycle, first_cycle);
-  }
-  h.end_phase();
+  if (!reset_phase(false)) return sim.finish();
 
   // fill rate at 400 cycles of latency
   measure(h, {0}, false);

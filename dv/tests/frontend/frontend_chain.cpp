@@ -350,14 +350,15 @@ struct Bench {
     return tiles;
   }
 
-  // Runs the tiles; true if every tile was spilled
-  bool run(const std::vector<std::shared_ptr<TileSpill>>& tiles, const char* what) {
+  // Runs the tiles; true if every tile was spilled. Without push the tiles are
+  // already queued in the driver.
+  bool run(const std::vector<std::shared_ptr<TileSpill>>& tiles, const char* what, bool push = true) {
     monitor.clear();
     uint64_t samples = 0;
     int64_t clipped = 0;
     for (const auto& tile : tiles) {
       monitor.add(tile);
-      driver.push(tile->job);
+      if (push) driver.push(tile->job);
       samples += tile->job->sample_count;
       clipped += tile->expected.clipped;
     }
@@ -395,6 +396,32 @@ struct Bench {
     std::printf("\n");
     const bool ok = monitor.spilled_tiles() == tiles.size();
     driver.accepted.clear();
+    return ok;
+  }
+
+  // Cuts the frame's first tile by a reset in mid-traffic, then runs the tile again
+  // from a command presented in the first cycle after reset
+  bool reset_round(const std::shared_ptr<PlacedFrame>& frame) {
+    auto cut = prepare(frame);
+    monitor.clear();
+    monitor.add(cut.front());
+    driver.push(cut.front()->job);
+    const uint64_t cut_samples = 100 + rng.below(cut.front()->job->sample_count / 2);
+    sim.run_until([&] { return monitor.samples >= cut_samples; });
+    sim.assert_reset();
+    sim.step(1 + rng.below(6));
+    monitor.clear();
+    driver.accepted.clear();
+    auto after = prepare(frame);
+    driver.push(after.front()->job);
+    sim.release_reset();
+    const uint64_t released = sim.cycle();
+    const bool ok = run({after.front()}, "after a reset in mid-traffic", false);
+    std::printf("frontend: reset after %" PRIu64 " samples into fj_dwt, next tile accepted %" PRIu64
+                " cycles after reset\n",
+                cut_samples, after.front()->job->accepted_cycle - released);
+    sim.check(after.front()->job->valid_cycle == released,
+              "front end: the tile after reset was not presented in the first cycle after it");
     return ok;
   }
 };
@@ -443,11 +470,17 @@ int main(int argc, char** argv) {
     return sim.finish();
   }
 
+  // +short=1: the smallest frame, then a reset in mid-traffic and a tile from the
+  // first cycle after it
+  uint64_t short_run = 0;
+  sim.plusarg("short", short_run);
   const std::vector<FrameSetup> setups = chain_frames();
-  for (size_t i = 0; i < setups.size(); ++i) {
-    if (parts > 1 && i % parts != part) continue;
+  bool ok = true;
+  for (size_t i = 0; i < setups.size() && ok; ++i) {
+    if (short_run ? i > 0 : parts > 1 && i % parts != part) continue;
     auto frame = bench.frame(setups[i]);
-    if (!bench.run(bench.prepare(frame), setups[i].source.c_str())) break;
+    ok = bench.run(bench.prepare(frame), setups[i].source.c_str());
   }
+  if (ok) bench.reset_round(bench.frame(setups[0]));
   return sim.finish();
 }

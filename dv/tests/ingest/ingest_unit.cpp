@@ -238,6 +238,9 @@ int main(int argc, char** argv) {
   std::string folder = "dv/tests/cases/frames";
   sim.plusarg("frames", folder);
   const bool throughput = fj::plusarg_flag(sim.context(), "throughput");
+  // +short=1: one small tile, a reset in mid-tile and a tile from the first cycle after it
+  uint64_t short_run = 0;
+  sim.plusarg("short", short_run);
 
   fj::AxiMemConfig config;
   config.max_latency = 400;
@@ -255,6 +258,41 @@ int main(int argc, char** argv) {
   Rng rng = sim.rng().fork(5);
   check_model_ict(sim.checker(), rng);
   sim.reset(10);
+
+  // Cuts a tile of the frame in mid-traffic by a reset, then presents the next tile
+  // in the first cycle after it
+  bool ok = true;
+  const auto reset_rounds = [&](const std::shared_ptr<PlacedFrame>& frame, unsigned rounds) {
+    std::vector<JobPtr> batch;
+    for (unsigned round = 0; round < rounds && ok; ++round) {
+      batch = frame_tiles(frame, round, 0, 0, 0);
+      driver.push(batch[0]);
+      const uint64_t cut = 50 + rng.below(batch[0]->beats.size() - 100);
+      sim.run_until([&] { return batch[0]->beats_seen >= cut; });
+      sim.assert_reset();
+      sim.step(rng.range(1, 6));
+      driver.accepted.clear();
+      batch = frame_tiles(frame, round + 1, 1, 0, 0);
+      driver.push(batch[0]);
+      sim.release_reset();
+      const uint64_t released = sim.cycle();
+      ok = bench.run({batch[0]}, "after reset", false);
+      std::printf("ingest: reset round %u: cut after %" PRIu64 " beats, next tile valid from the first cycle "
+                  "after reset, accepted %" PRIu64 " cycles later\n",
+                  round, cut, batch[0]->accepted_cycle - released);
+      sim.check(batch[0]->valid_cycle == released, "ingest: the tile was not presented in the first cycle after reset");
+    }
+  };
+
+  if (short_run) {
+    monitor.sample_stall = 0.3;
+    monitor.tile_out_stall = 0.3;
+    auto mono8 = bench.frame(
+        setup_of("cellauto_128x96_gray8", 3, 5, 128, 96, 48, 40, 1, 2, kFormatMono, kMctNone, kFilter53));
+    ok = bench.run({frame_tiles(mono8, 0, 0, 0, 0)[0]}, "short");
+    reset_rounds(mono8, 1);
+    return sim.finish();
+  }
 
   if (throughput) {
     // two 512x288 RGB tiles back to back, RCT, no backpressure from the stream side
@@ -304,7 +342,7 @@ int main(int argc, char** argv) {
     append(batch, frame_tiles(rct12, 4, 0, 0, 0));
     append(batch, frame_tiles(rct8, 5, 1, 0, 0));
   }
-  bool ok = bench.run(batch, "formats");
+  ok = bench.run(batch, "formats");
 
   // ICT with 9/7 at three depths, and 4:2:2 with odd image offsets and empty chroma
   monitor.sample_stall = 0.1;
@@ -370,24 +408,7 @@ int main(int argc, char** argv) {
   if (ok) {
     auto frame = bench.frame(
         setup_of("lines_176x144_rgb10", 1, 1, 176, 144, 177, 145, 0, 0, kFormatYuv444, kMctRct, kFilter53));
-    for (unsigned round = 0; round < 3 && ok; ++round) {
-      batch = frame_tiles(frame, round, 0, 0, 0);
-      driver.push(batch[0]);
-      const uint64_t cut = 50 + rng.below(batch[0]->beats.size() - 100);
-      sim.run_until([&] { return batch[0]->beats_seen >= cut; });
-      sim.assert_reset();
-      sim.step(rng.range(1, 6));
-      driver.accepted.clear();
-      batch = frame_tiles(frame, round + 1, 1, 0, 0);
-      driver.push(batch[0]);
-      sim.release_reset();
-      const uint64_t released = sim.cycle();
-      ok = bench.run({batch[0]}, "after reset", false);
-      std::printf("ingest: reset round %u: cut after %" PRIu64 " beats, next tile valid from the first cycle "
-                  "after reset, accepted %" PRIu64 " cycles later\n",
-                  round, cut, batch[0]->accepted_cycle - released);
-      sim.check(batch[0]->valid_cycle == released, "ingest: the tile was not presented in the first cycle after reset");
-    }
+    reset_rounds(frame, 3);
   }
 
   return sim.finish();

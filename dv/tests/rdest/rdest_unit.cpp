@@ -1194,6 +1194,32 @@ int main(int argc, char** argv) {
 
   sim.reset(6);
 
+  // +short=1: a small random load on two channels, a reset in mid-traffic and traffic
+  // again from the first cycle after it
+  uint64_t short_run = 0;
+  sim.plusarg("short", short_run);
+  if (short_run) {
+    const auto small_knobs = [&] {
+      Knobs k = random_knobs(rng);
+      k.channel_mask = 0x3;
+      k.frames_per_channel = 2;
+      k.blocks_per_frame = 2;
+      k.feedback_delay = std::min(k.feedback_delay, 40u);
+      k.release_delay = std::min(k.release_delay, 40u);
+      return k;
+    };
+    bench.plan(small_knobs());
+    const uint64_t stop = sim.cycle() + rng.range(200, 1000);
+    sim.run_until([&] { return sim.cycle() >= stop || bench.drained(); });
+    ++bench.stats.resets;
+    sim.reset(rng.range(1, 6));
+    bench.plan(small_knobs());
+    sim.run_until([&] { return bench.drained(); });
+    sim.step(40);
+    bench.check_drained();
+    return sim.finish();
+  }
+
   // Latency: one block at a time, no backpressure
   {
     Knobs k;
