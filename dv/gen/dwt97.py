@@ -176,6 +176,35 @@ def write_subbands(path, subbands, header):
                 out.write(" ".join(f"{value:.17g}" for value in row) + "\n")
 
 
+def batch(source, destination):
+    """Transforms every tile-component of a batch file.
+
+    Each entry is a line "tile name x0 y0 x1 y1 levels" followed by one line of
+    integer samples per row. The answer gives "tile name" and its subbands for
+    each entry, in the format of write_subbands.
+    """
+    lines = pathlib.Path(source).read_text(encoding="ascii").splitlines()
+    position = 0
+    with open(destination, "w", encoding="ascii") as out:
+        while position < len(lines):
+            words = lines[position].split()
+            position += 1
+            if not words:
+                continue
+            if words[0] != "tile" or len(words) != 7:
+                sys.exit(f"{source}:{position}: expected a tile line")
+            name = words[1]
+            x0, y0, x1, y1, levels = (int(v) for v in words[2:])
+            rows = [[float(v) for v in lines[position + y].split()] for y in range(y1 - y0)]
+            position += y1 - y0
+            samples = np.array(rows, dtype=np.float64).reshape(y1 - y0, x1 - x0)
+            out.write(f"tile {name}\n")
+            for resolution, band, level, (bx0, by0, bx1, by1), values in forward_2d(samples, (x0, y0, x1, y1), levels):
+                out.write(f"subband {resolution} {band} {level} {bx0} {by0} {bx1} {by1}\n")
+                for row in values:
+                    out.write(" ".join(f"{value:.17g}" for value in row) + "\n")
+
+
 def selftest(seed):
     rng = np.random.default_rng(seed)
     worst = 0.0
@@ -222,7 +251,14 @@ def main():
     parser.add_argument("--no-shift", action="store_true", help="skip the DC level shift")
     parser.add_argument("--out", type=pathlib.Path, help="subband file to write")
     parser.add_argument("--selftest", type=int, metavar="SEED", help="run the self-checks and exit")
+    parser.add_argument("--batch", type=pathlib.Path, help="tile-components to transform, answered in --out")
     args = parser.parse_args()
+
+    if args.batch is not None:
+        if not args.out:
+            parser.error("--batch needs --out")
+        batch(args.batch, args.out)
+        return
 
     if args.selftest is not None:
         problem = selftest(args.selftest)

@@ -4,7 +4,8 @@
 // are worked out once on intake and queued per level, and a tile-end token
 // follows each tile down the cascade, so level 1 can go on to the next tile
 // while the deeper levels drain. The merge puts the subbands of all levels
-// onto one coefficient stream, one tile at a time.
+// onto one coefficient stream, one tile at a time. The filter and the level
+// count come with each tile, so they can change from one tile to the next.
 module fj_dwt
   import fj_pkg::*;
   import fj_dwt_pkg::*;
@@ -78,6 +79,13 @@ module fj_dwt
   logic                          bypass_out_valid;
   logic                          bypass_out_ready;
   merge_entry_t                  bypass_out;
+  // Saturated 9/7 coefficients. The unit has no event port, so only the
+  // bound checker reads them.
+  logic         [ MaxLevels-1:0] level_clip;
+  logic                          bypass_clip;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                          clip;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic         [NumSources-1:0] source_valid;
   logic         [NumSources-1:0] source_ready;
   merge_entry_t                  source_data          [NumSources];
@@ -309,9 +317,12 @@ module fj_dwt
         .low_data  (source_data[2*l]),
         .high_valid(source_valid[2*l+1]),
         .high_ready(source_ready[2*l+1]),
-        .high_data (source_data[2*l+1])
+        .high_data (source_data[2*l+1]),
+        .clip      (level_clip[l])
     );
   end
+
+  assign clip = |level_clip || bypass_clip;
 
   // The deepest level has no next
   assign ll_ready[MaxLevels-1] = 1'b1;
@@ -330,7 +341,8 @@ module fj_dwt
       .in_data   (beat_line),
       .out_valid (bypass_out_valid),
       .out_ready (bypass_out_ready),
-      .out_data  (bypass_out)
+      .out_data  (bypass_out),
+      .clip      (bypass_clip)
   );
 
   fj_fifo #(

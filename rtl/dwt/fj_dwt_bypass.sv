@@ -1,5 +1,6 @@
 // Zero-level path: the tile-component goes out as the LL band of
-// resolution 0, tagged with its place, followed by a tile-end token.
+// resolution 0, tagged with its place, followed by a tile-end token. 9/7
+// samples are rounded to the coefficient grid like any level output.
 module fj_dwt_bypass
   import fj_pkg::*;
   import fj_dwt_pkg::*;
@@ -17,7 +18,8 @@ module fj_dwt_bypass
     /* verilator lint_on UNUSEDSIGNAL */
     output logic         out_valid,
     input  logic         out_ready,
-    output merge_entry_t out_data
+    output merge_entry_t out_data,
+    output logic         clip
 );
 
   logic                   end_pending_q;
@@ -28,13 +30,17 @@ module fj_dwt_bypass
 
   assign in_ready = rst_n && desc_valid && !end_pending_q && out_ready;
   assign take = in_valid && in_ready;
-  assign line_y = y_q[in_data.component];
+  assign line_y = y_q[component_slot(in_data.component)];
 
   // Beat or token
   always_comb begin
     out_data = '0;
     out_data.beat.coef[0] = in_data.sample[0][CoefW-1:0];
     out_data.beat.coef[1] = in_data.second_valid ? in_data.sample[1][CoefW-1:0] : '0;
+    if (desc.filter == FILTER_97) begin
+      out_data.beat.coef[0] = round_coef(in_data.sample[0]);
+      out_data.beat.coef[1] = in_data.second_valid ? round_coef(in_data.sample[1]) : '0;
+    end
     out_data.beat.second_valid = in_data.second_valid;
     out_data.beat.component = in_data.component;
     out_data.beat.resolution = '0;
@@ -42,13 +48,17 @@ module fj_dwt_bypass
     out_data.beat.x = x_q;
     out_data.beat.y = line_y;
     out_data.beat.row_last = in_data.line_last;
-    out_data.beat.band_last    = in_data.line_last &&
-        line_y == desc.comp[in_data.component].height - 1'b1;
+    out_data.beat.band_last = in_data.line_last &&
+        line_y == desc.comp[component_slot(in_data.component)].height - 1'b1;
     out_data.tile_end = end_pending_q;
     out_valid = end_pending_q || in_valid && desc_valid && in_data.has_data;
   end
 
   assign desc_ready = end_pending_q && out_ready;
+
+  assign clip = take && in_data.has_data && desc.filter == FILTER_97 && pair_clips(
+      in_data.sample, in_data.second_valid
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -12,7 +12,10 @@ module fj_dwt_horz
     input  logic   clk,
     input  logic   rst_n,
     input  logic   in_valid,
+    // The filter has chosen this engine already
+    /* verilator lint_off UNUSEDSIGNAL */
     input  vword_t in_data,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic   out_valid,
     output hout_t  out_data
 );
@@ -275,6 +278,7 @@ module fj_dwt_horz
     out_q.high_line    <= s5_q.tag.high;
     out_q.y            <= s5_q.tag.y;
     out_q.band_last    <= s5_q.tag.band_last;
+    out_q.filter       <= FILTER_53;
     out_q.deepest      <= s5_q.tag.deepest;
     out_q.resolution   <= s5_q.tag.resolution;
     out_q.tile_end     <= s5_q.tile_end;

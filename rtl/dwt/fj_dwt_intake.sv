@@ -128,6 +128,7 @@ module fj_dwt_intake
       for (int c = 0; c < NumComponents; c++) level_desc[l].comp[c] = geom_q[l][c];
       level_desc[l].last_component = cmd_q.cfg.format == FORMAT_MONO ? ComponentW'(0) :
           ComponentW'(NumComponents - 1);
+      level_desc[l].filter = cmd_q.cfg.filter;
       level_desc[l].deepest = LevelW'(l + 1) == levels_q;
       level_desc[l].resolution = levels_q - LevelW'(l);
     end

@@ -1,9 +1,11 @@
-// One level of the cascade: column lifting, row lifting, two band packers
-// and the output FIFOs. The column stage only starts a word while every
-// output FIFO has room for all that the words in flight can still push, so
-// nothing inside the level ever stalls. The low packer feeds the next level
-// with LL (or the merge at the deepest level, and always with LH), the high
-// packer feeds the merge with HL and HH.
+// One level of the cascade: column lifting, row lifting (one engine per
+// filter), two band packers and the output FIFOs. The column stage only
+// starts a word while every output FIFO has room for all that the words in
+// flight can still push, so nothing inside the level ever stalls. The low
+// packer feeds the next level with LL (or the merge at the deepest level, and
+// always with LH), the high packer feeds the merge with HL and HH. 9/7
+// coefficients are rounded to the coefficient grid on their way to the merge,
+// while LL goes down the cascade unrounded.
 module fj_dwt_level
   import fj_pkg::*;
   import fj_dwt_pkg::*;
@@ -29,7 +31,8 @@ module fj_dwt_level
     output merge_entry_t low_data,
     output logic         high_valid,
     input  logic         high_ready,
-    output merge_entry_t high_data
+    output merge_entry_t high_data,
+    output logic         clip
 );
 
   localparam int unsigned LevelWidth = (MaxWidth + (1 << (LEVEL - 1)) - 1) >> (LEVEL - 1);
@@ -45,6 +48,15 @@ module fj_dwt_level
   vword_t                    vword;
   logic                      hout_valid;
   hout_t                     hout;
+  logic                      hout53_valid;
+  hout_t                     hout53;
+  logic                      hout97_valid;
+  hout_t                     hout97;
+  logic         [CountW-1:0] room;
+  logic         [CountW-1:0] ll_room;
+  logic                      vert_clip;
+  logic                      horz_clip;
+  logic                      round_clip;
   logic                      low_pack_valid;
   pack_beat_t                low_pack;
   logic                      high_pack_valid;
@@ -79,8 +91,16 @@ module fj_dwt_level
 
   assign out_allow = !low_almost_full && !high_almost_full && !ll_almost_full;
 
+  // Free entries of the fullest output FIFO, for the 9/7 reservation
+  always_comb begin
+    room = CountW'(FIFO_DEPTH) - low_count;
+    if (CountW'(FIFO_DEPTH) - high_count < room) room = CountW'(FIFO_DEPTH) - high_count;
+    if (ll_room < room) room = ll_room;
+  end
+
   fj_dwt_vert #(
-      .WORDS_PER_LINE(WordsPerLine)
+      .WORDS_PER_LINE(WordsPerLine),
+      .ROOM_W        (CountW)
   ) u_vert (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -91,18 +111,34 @@ module fj_dwt_level
       .desc_ready(desc_ready),
       .desc      (desc),
       .out_allow (out_allow),
+      .out_room  (room),
       .out_valid (vword_valid),
-      .out_data  (vword)
+      .out_data  (vword),
+      .clip      (vert_clip)
   );
 
   fj_dwt_horz u_horz (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (vword_valid),
+      .in_valid (vword_valid && vword.filter == FILTER_53),
       .in_data  (vword),
-      .out_valid(hout_valid),
-      .out_data (hout)
+      .out_valid(hout53_valid),
+      .out_data (hout53)
   );
+
+  fj_dwt_horz97 u_horz97 (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (vword_valid && vword.filter == FILTER_97),
+      .in_data  (vword),
+      .out_valid(hout97_valid),
+      .out_data (hout97),
+      .clip     (horz_clip)
+  );
+
+  // The column stage keeps the two engines' outputs apart in time
+  assign hout_valid = hout53_valid || hout97_valid;
+  assign hout = hout97_valid ? hout97 : hout53;
 
   // Band packers
   fj_dwt_pack u_low_pack (
@@ -117,6 +153,7 @@ module fj_dwt_level
       .high_line   (hout.high_line),
       .y           (hout.y),
       .band_last   (hout.band_last),
+      .filter      (hout.filter),
       .deepest     (hout.deepest),
       .resolution  (hout.resolution),
       .out_valid   (low_pack_valid),
@@ -135,6 +172,7 @@ module fj_dwt_level
       .high_line   (hout.high_line),
       .y           (hout.y),
       .band_last   (hout.band_last),
+      .filter      (hout.filter),
       .deepest     (hout.deepest),
       .resolution  (hout.resolution),
       .out_valid   (high_pack_valid),
@@ -153,8 +191,12 @@ module fj_dwt_level
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic merge_entry_t to_entry(pack_beat_t pack, logic high);
     merge_entry_t entry;
-    entry.beat.coef[0]      = pack.sample[0][CoefW-1:0];
-    entry.beat.coef[1]      = pack.sample[1][CoefW-1:0];
+    entry.beat.coef[0] = pack.sample[0][CoefW-1:0];
+    entry.beat.coef[1] = pack.sample[1][CoefW-1:0];
+    if (pack.filter == FILTER_97) begin
+      entry.beat.coef[0] = round_coef(pack.sample[0]);
+      entry.beat.coef[1] = round_coef(pack.sample[1]);
+    end
     entry.beat.second_valid = pack.second_valid;
     entry.beat.component    = pack.component;
     entry.beat.x            = pack.x;
@@ -176,6 +218,19 @@ module fj_dwt_level
 
   assign low_entry  = to_entry(low_pack, 1'b0);
   assign high_entry = to_entry(high_pack, 1'b1);
+
+  // Saturation on the way to the coefficient grid
+  always_ff @(posedge clk) begin
+    if (!rst_n) round_clip <= 1'b0;
+    else
+      round_clip <= low_push && !low_pack.tile_end && low_pack.filter == FILTER_97 && pair_clips(
+          low_pack.sample, low_pack.second_valid
+      ) || high_push && !high_pack.tile_end && high_pack.filter == FILTER_97 && pair_clips(
+          high_pack.sample, high_pack.second_valid
+      );
+  end
+
+  assign clip = vert_clip || horz_clip || round_clip;
 
   always_comb begin
     ll_entry.sample       = low_pack.sample;
@@ -257,9 +312,12 @@ module fj_dwt_level
         .empty      (ll_empty),
         .almost_full(ll_almost_full)
     );
+
+    assign ll_room = CountW'(FIFO_DEPTH) - ll_count;
   end else begin : g_last
     assign ll_in_ready = 1'b1;
     assign ll_almost_full = 1'b0;
+    assign ll_room = CountW'(FIFO_DEPTH);
     assign ll_valid = 1'b0;
     assign ll_data = '0;
   end

@@ -41,6 +41,7 @@ module fj_dwt_merge
   logic                        grant_valid;
   logic       [NumSources-1:0] grant;
   logic       [   SourceW-1:0] grant_index;
+  coef_beat_t                  granted;
   logic                        can_send;
   logic                        take;
   logic                        finish;
@@ -114,8 +115,17 @@ module fj_dwt_merge
     end
   end
 
+  // Eleven sources on a 4-bit index, so the index is decoded rather than
+  // used to read past the end of the array
+  always_comb begin
+    granted = '0;
+    for (int i = 0; i < NumSources; i++) begin
+      if (grant_index == SourceW'(i)) granted = source_data[i].beat;
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (take) held_q <= source_data[grant_index].beat;
+    if (take) held_q <= granted;
   end
 
   assign coef_valid = held_valid_q && (take || finish);

@@ -15,6 +15,7 @@ module fj_dwt_pack
     input  logic                         high_line,
     input  logic       [TileHeightW-1:0] y,
     input  logic                         band_last,
+    input  filter_e                      filter,
     input  logic                         deepest,
     input  logic       [     LevelW-1:0] resolution,
     output logic                         out_valid,
@@ -69,6 +70,7 @@ module fj_dwt_pack
       out_q.y            <= y;
       out_q.row_last     <= row_end;
       out_q.band_last    <= band_last && row_end;
+      out_q.filter       <= filter;
       out_q.deepest      <= deepest;
       out_q.resolution   <= resolution;
       out_q.tile_end     <= tile_end;

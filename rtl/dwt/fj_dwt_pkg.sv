@@ -16,6 +16,22 @@ package fj_dwt_pkg;
   localparam int unsigned NumSources = 2 * MaxLevels + 1;
   localparam int unsigned BypassSource = 2 * MaxLevels;
 
+  // 9/7 fixed point. Lifting constants are round(c * 2^LiftFracW), and a
+  // coefficient leaves with OutShift fewer fractional bits than it is lifted with.
+  localparam int unsigned LiftFracW = 22;
+  localparam int unsigned LiftProductW = 48;
+  localparam int unsigned StepStages = 3;
+  localparam int signed Alpha = -6652730;
+  localparam int signed Beta = -222215;
+  localparam int signed Gamma = 3703197;
+  localparam int signed Delta = 1860203;
+  localparam int signed ScaleHigh = 5159724;
+  localparam int signed ScaleLow = 3409521;
+  localparam int unsigned OutShift = SampleW - CoefW;
+  localparam int unsigned TemporalA = 1;
+  localparam int unsigned TemporalB = 2;
+  localparam int unsigned TemporalC = 3;
+
   typedef logic signed [SampleW-1:0] sample_t;
   typedef logic [WordSamples-1:0][SampleW-1:0] word_t;
 
@@ -35,6 +51,7 @@ package fj_dwt_pkg;
   typedef struct packed {
     comp_geom_t [NumComponents-1:0] comp;
     logic [ComponentW-1:0]          last_component;
+    filter_e                        filter;
     logic                           deepest;
     logic [LevelW-1:0]              resolution;
   } level_desc_t;
@@ -73,6 +90,7 @@ package fj_dwt_pkg;
     logic [TileHeightW-1:0] y;
     logic                   band_last;
     logic                   x_odd;
+    filter_e                filter;
     logic                   deepest;
     logic [LevelW-1:0]      resolution;
     logic                   tile_end;
@@ -90,6 +108,7 @@ package fj_dwt_pkg;
     logic                   high_line;
     logic [TileHeightW-1:0] y;
     logic                   band_last;
+    filter_e                filter;
     logic                   deepest;
     logic [LevelW-1:0]      resolution;
     logic                   tile_end;
@@ -105,6 +124,7 @@ package fj_dwt_pkg;
     logic [TileHeightW-1:0]          y;
     logic                            row_last;
     logic                            band_last;
+    filter_e                         filter;
     logic                            deepest;
     logic [LevelW-1:0]               resolution;
     logic                            tile_end;
@@ -113,6 +133,32 @@ package fj_dwt_pkg;
   // True when a 22-bit value fits the coefficient width
   function automatic logic fits_coef(logic [SampleW-1:0] value);
     return value == SampleW'(signed'(value[CoefW-1:0]));
+  endfunction
+
+  // True when a 9/7 level output saturates on its way to the coefficient grid
+  function automatic logic coef_clips(logic [SampleW-1:0] value);
+    return value[SampleW-1] == 1'b0 && value[SampleW-2:OutShift-1] == '1;
+  endfunction
+
+  function automatic logic pair_clips(logic [1:0][SampleW-1:0] sample, logic second_valid);
+    return coef_clips(sample[0]) || second_valid && coef_clips(sample[1]);
+  endfunction
+
+  // A 9/7 level output: round half up to the coefficient grid, then saturate.
+  // The sum wraps only where the value saturates.
+  function automatic logic [CoefW-1:0] round_coef(logic [SampleW-1:0] value);
+    // The bits below the coefficient grid are dropped
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [SampleW-1:0] sum;
+    /* verilator lint_on UNUSEDSIGNAL */
+    sum = value + SampleW'(1 << (OutShift - 1));
+    return coef_clips(value) ? CoefW'((1 << (CoefW - 1)) - 1) : sum[SampleW-1:OutShift];
+  endfunction
+
+  // Component index clamped to the three components, so that a read by a
+  // two-bit index never passes the end of a per-component array
+  function automatic logic [ComponentW-1:0] component_slot(logic [ComponentW-1:0] component);
+    return component > ComponentW'(NumComponents - 1) ? ComponentW'(NumComponents - 1) : component;
   endfunction
 
 endpackage

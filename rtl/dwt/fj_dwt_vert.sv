@@ -1,29 +1,38 @@
 // Column lifting of one level. Input beats are paired into words of four
 // samples, and each word reads and rewrites its column state in two
 // single-port RAMs: the data buffer holds the odd line that waits for its
-// even neighbour below, and the temporal buffer holds the last even line and
-// the last high-pass line (two of its four line slots). A word is decided on
-// even cycles, reads on the odd cycle after and writes back six cycles after
-// the decision, on an even cycle, so the port never sees a read and a write
-// together. Every input line gives at most one output line, and after the
-// tile-end token we flush the last low and high lines of every component.
+// even neighbour below, and the temporal buffer holds the column state. For
+// 5/3 that is the last even line and the last high-pass line, for 9/7 the
+// last even line and the newest line of each of the first three lifting
+// steps. A word is decided on even cycles, reads on the odd cycle after and
+// writes back on an even cycle (6 cycles after the decision for 5/3, 12 for
+// 9/7), so the port never sees a read and a write together. Every input line
+// gives at most one output line, and after the tile-end token we flush the
+// lines still held in the column state of every component.
 module fj_dwt_vert
   import fj_pkg::*;
   import fj_dwt_pkg::*;
 #(
-    parameter int unsigned WORDS_PER_LINE = 256
+    parameter int unsigned WORDS_PER_LINE = 256,
+    parameter int unsigned ROOM_W = 6,
+    // Cycles from a 9/7 decision to the last output FIFO push it can cause
+    parameter int unsigned RELEASE_97 = 44,
+    // Cycles from a decision to its last sample out of the row stage
+    parameter int unsigned DRAIN_97 = 40
 ) (
-    input  logic        clk,
-    input  logic        rst_n,
-    input  logic        in_valid,
-    output logic        in_ready,
-    input  line_beat_t  in_data,
-    input  logic        desc_valid,
-    output logic        desc_ready,
-    input  level_desc_t desc,
-    input  logic        out_allow,
-    output logic        out_valid,
-    output vword_t      out_data
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic                     in_valid,
+    output logic                     in_ready,
+    input  line_beat_t               in_data,
+    input  logic                     desc_valid,
+    output logic                     desc_ready,
+    input  level_desc_t              desc,
+    input  logic                     out_allow,
+    input  logic        [ROOM_W-1:0] out_room,
+    output logic                     out_valid,
+    output vword_t                   out_data,
+    output logic                     clip
 );
 
   localparam int unsigned Depth = NumComponents * WORDS_PER_LINE;
@@ -41,6 +50,31 @@ module fj_dwt_vert
     MODE_END
   } mode_e;
 
+  // 9/7 stages: words read at stage 0, lift from stage 2 in four steps of
+  // three stages, write back with the third step's result and leave scaled
+  localparam int unsigned StageA = 2;
+  localparam int unsigned StageB = StageA + StepStages;
+  localparam int unsigned StageC = StageB + StepStages;
+  localparam int unsigned StageD = StageC + StepStages;
+  localparam int unsigned StageScale = StageD + StepStages;
+  localparam int unsigned WriteStage97 = StageD;
+  localparam int unsigned LastStage = StageScale + StepStages;
+  localparam int unsigned DeepStages = LastStage - 6;
+  localparam int unsigned HazardDepth = (WriteStage97 + 1) / 2;
+  localparam int unsigned ReserveW = $clog2(2 * RELEASE_97 + 1);
+
+  // Mirror bits of the 9/7 steps: the previous or the next neighbour of each
+  // step's target lies outside the column and is replaced by the other one
+  localparam int unsigned NumMirrors = 8;
+  localparam int unsigned MirrorAPrev = 0;
+  localparam int unsigned MirrorANext = 1;
+  localparam int unsigned MirrorBPrev = 2;
+  localparam int unsigned MirrorBNext = 3;
+  localparam int unsigned MirrorCPrev = 4;
+  localparam int unsigned MirrorCNext = 5;
+  localparam int unsigned MirrorDPrev = 6;
+  localparam int unsigned MirrorDNext = 7;
+
   typedef enum logic [2:0] {
     OUT_LOW,
     OUT_HIGH_NEW,
@@ -51,18 +85,19 @@ module fj_dwt_vert
 
   // One decided word as it moves down the pipeline
   typedef struct packed {
-    logic     read_temporal;
-    logic     read_data;
-    logic     write_temporal;
-    logic     write_data;
-    addr_t    addr;
-    logic     b_from_input;
-    logic     c_from_even;
-    logic     f_from_old;
-    logic     g_from_old;
-    out_sel_e out_sel;
-    logic     emit;
-    vword_t   tag;
+    logic                  read_temporal;
+    logic                  read_data;
+    logic                  write_temporal;
+    logic                  write_data;
+    addr_t                 addr;
+    logic                  b_from_input;
+    logic                  c_from_even;
+    logic                  f_from_old;
+    logic                  g_from_old;
+    logic [NumMirrors-1:0] mirror;
+    out_sel_e              out_sel;
+    logic                  emit;
+    vword_t                tag;
   } op_t;
 
   // Word assembly
@@ -90,11 +125,25 @@ module fj_dwt_vert
   logic           [ LineCountW-1:0] line_count_q       [2 ** ComponentW];
   logic           [TileHeightW-1:0] low_y_q            [2 ** ComponentW];
   logic           [TileHeightW-1:0] high_y_q           [2 ** ComponentW];
-  logic           [            1:0] write_hist_valid_q;
-  addr_t                            write_hist_addr_q  [              2];
+  logic           [HazardDepth-1:0] write_hist_valid_q;
+  addr_t                            write_hist_addr_q  [    HazardDepth];
+  logic           [            1:0] flush_line_q;
+  logic           [            1:0] gap_q;
+  logic           [            5:0] drain_q;
+  logic           [            4:0] busy53_q;
+  logic           [   ReserveW-1:0] reserve_q;
+  logic           [            1:0] release_q          [     RELEASE_97];
+  logic           [            1:0] weight;
+  logic                             filter97;
+  logic                             allow;
 
   // Decision
   op_t                              op;
+  op_t                              op97;
+  op_t                              decided;
+  logic                             line_skip;
+  logic                             flush_next97;
+  logic           [ LineCountW-1:0] flush_k;
   logic                             decide;
   logic                             hazard;
   logic                             issue;
@@ -120,7 +169,8 @@ module fj_dwt_vert
   op_t                              v5_q;
   op_t                              v6_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic           [            6:0] valid_q;
+  op_t                              deep_q             [     DeepStages];
+  logic           [    LastStage:0] valid_q;
   word_t                            v2_odd_q;
   word_t                            v2_even_q;
   word_t                            v2_old_q;
@@ -144,6 +194,15 @@ module fj_dwt_vert
   word_t                            v6_quarter_q;
   vword_t                           out_q;
   logic                             out_valid_q;
+
+  // 9/7 datapath. The write and output stages use only part of the op.
+  /* verilator lint_off UNUSEDSIGNAL */
+  op_t                              write97;
+  op_t                              last97;
+  /* verilator lint_on UNUSEDSIGNAL */
+  temporal_word_t                   temporal_wdata97;
+  word_t                            out_word97;
+  logic                             clip97;
 
   // RAM ports
   logic                             temporal_ce;
@@ -203,9 +262,16 @@ module fj_dwt_vert
     else phase_q <= !phase_q;
   end
 
-  assign decide = rst_n && !phase_q && desc_valid && out_allow;
+  // A 9/7 word starts only while the output FIFOs have room for every push
+  // of the 9/7 words in flight, and for 20 more while 5/3 words are still in
+  // flight. A 5/3 word waits until no 9/7 word is left in the level, since it
+  // would overtake it.
+  assign filter97 = desc.filter == FILTER_97;
+  assign allow = filter97 ? (ROOM_W + 2)'(out_room) >= (ROOM_W + 2)'(reserve_q) +
+      (ROOM_W + 2)'(busy53_q != '0 ? 22 : 2) : out_allow && drain_q == '0;
+  assign decide = rst_n && !phase_q && desc_valid && allow && gap_q == '0;
   assign comp = mode_q == MODE_FLUSH ? flush_comp_q : word_first_q.component;
-  assign geom = desc.comp[comp];
+  assign geom = desc.comp[component_slot(comp)];
   assign line_k = line_count_q[comp];
   assign line_even = !(geom.y_odd ^ line_k[0]);
   assign last_even = !(geom.y_odd ^ geom.height[0] ^ 1'b1);
@@ -215,6 +281,7 @@ module fj_dwt_vert
   always_comb begin
     op                = '0;
     op.addr           = addr_t'({comp, LocalWordW'(word_index_q)});
+    op.tag.filter     = desc.filter;
     op.tag.component  = comp;
     op.tag.x_odd      = geom.x_odd;
     op.tag.deepest    = desc.deepest;
@@ -256,7 +323,7 @@ module fj_dwt_vert
       end
       MODE_FLUSH: begin
         op.tag.fill       = word_index_q == geom.last_word ? geom.last_word_fill : 2'd3;
-        op.tag.line_first = word_index_q == '0;
+        op.tag.line_first = word_index_q == WordIndexW'(0);
         op.tag.line_last  = word_index_q == geom.last_word;
         flush_line_done   = op.tag.line_last;
         op.emit           = 1'b1;
@@ -284,12 +351,69 @@ module fj_dwt_vert
         op.tag.y == geom.low_rows - 1'b1;
   end
 
+  // 9/7 words, from the line index k of the column and the tile height h.
+  // A line at an even coordinate finishes four lifting steps, whose targets
+  // lie 1 to 4 lines above it, and leaves the low line 4 above. A line at an
+  // odd coordinate leaves the high line 4 above from the column state. After
+  // the tile end four more lines (k = h to h + 3) run on mirrored neighbours.
+  assign flush_k = LineCountW'(geom.height) + LineCountW'(flush_line_q);
+
+  always_comb begin
+    automatic logic [LineCountW-1:0] k = mode_q == MODE_FLUSH ? flush_k : line_k;
+    automatic logic even = !(geom.y_odd ^ k[0]);
+    op97 = op;
+    op97.read_temporal = 1'b0;
+    op97.read_data = 1'b0;
+    op97.write_temporal = 1'b0;
+    op97.write_data = 1'b0;
+    op97.b_from_input = 1'b0;
+    op97.c_from_even = 1'b0;
+    op97.f_from_old = 1'b0;
+    op97.g_from_old = 1'b0;
+    op97.mirror = '0;
+    line_skip = 1'b0;
+
+    if (mode_q == MODE_DATA || mode_q == MODE_FLUSH) begin
+      op97.emit = k >= LineCountW'(4);
+      op97.tag.high = !even;
+      if (mode_q == MODE_DATA && geom.height == TileHeightW'(1)) begin
+        op97.emit    = 1'b1;
+        op97.out_sel = even ? OUT_INPUT : OUT_SUM;
+      end else if (even) begin
+        op97.out_sel             = OUT_LOW;
+        op97.read_data           = k >= LineCountW'(1) && k <= LineCountW'(geom.height);
+        op97.read_temporal       = k >= LineCountW'(2);
+        op97.write_temporal      = 1'b1;
+        op97.mirror[MirrorAPrev] = k < LineCountW'(2);
+        op97.mirror[MirrorBPrev] = k < LineCountW'(3);
+        op97.mirror[MirrorCPrev] = k < LineCountW'(4);
+        op97.mirror[MirrorDPrev] = k < LineCountW'(5);
+        if (mode_q == MODE_FLUSH) begin
+          op97.mirror[MirrorANext] = 1'b1;
+          op97.mirror[MirrorBNext] = flush_line_q >= 2'd1;
+          op97.mirror[MirrorCNext] = flush_line_q >= 2'd2;
+          op97.mirror[MirrorDNext] = flush_line_q == 2'd3;
+        end
+      end else begin
+        op97.out_sel       = OUT_HIGH_OLD;
+        op97.read_temporal = op97.emit;
+        op97.write_data    = mode_q == MODE_DATA;
+        line_skip          = mode_q == MODE_FLUSH && !op97.emit;
+      end
+      op97.tag.y = op97.tag.high ? high_y_q[comp] : low_y_q[comp];
+      op97.tag.band_last = op97.tag.high ? op97.tag.y == geom.high_rows - 1'b1 :
+          op97.tag.y == geom.low_rows - 1'b1;
+    end
+  end
+
+  assign decided = filter97 ? op97 : op;
+
   // A read must not overtake a write to its word that is still in flight
   always_comb begin
     hazard = 1'b0;
-    for (int i = 0; i < 2; i++) begin
-      if (write_hist_valid_q[i] && write_hist_addr_q[i] == op.addr &&
-          (op.read_temporal || op.read_data)) begin
+    for (int i = 0; i < HazardDepth; i++) begin
+      if (write_hist_valid_q[i] && write_hist_addr_q[i] == decided.addr &&
+          (decided.read_temporal || decided.read_data) && (filter97 || i < 2)) begin
         hazard = 1'b1;
       end
     end
@@ -308,7 +432,7 @@ module fj_dwt_vert
             consume_word = 1'b1;
           end
         end
-        MODE_FLUSH: issue = !flush_skip && !hazard;
+        MODE_FLUSH: issue = !flush_skip && !(filter97 && line_skip) && !hazard;
         default: begin
           issue = 1'b1;
           desc_ready = 1'b1;
@@ -325,6 +449,7 @@ module fj_dwt_vert
       flush_low_q        <= 1'b0;
       word_index_q       <= '0;
       write_hist_valid_q <= '0;
+      flush_line_q       <= '0;
       for (int c = 0; c < 2 ** ComponentW; c++) begin
         line_count_q[c] <= '0;
         low_y_q[c]      <= '0;
@@ -333,7 +458,8 @@ module fj_dwt_vert
     end else begin
       if (decide) begin
         write_hist_valid_q <= {
-          write_hist_valid_q[0], issue && (op.write_temporal || op.write_data)
+          write_hist_valid_q[HazardDepth-2:0],
+          issue && (decided.write_temporal || decided.write_data)
         };
       end
 
@@ -343,8 +469,8 @@ module fj_dwt_vert
             word_index_q <= line_done ? '0 : word_index_q + 1'b1;
             if (line_done) begin
               line_count_q[comp] <= line_count_q[comp] + 1'b1;
-              if (op.emit && op.tag.high) high_y_q[comp] <= high_y_q[comp] + 1'b1;
-              if (op.emit && !op.tag.high) low_y_q[comp] <= low_y_q[comp] + 1'b1;
+              if (decided.emit && decided.tag.high) high_y_q[comp] <= high_y_q[comp] + 1'b1;
+              if (decided.emit && !decided.tag.high) low_y_q[comp] <= low_y_q[comp] + 1'b1;
             end
           end
           if (consume_word && word_first_q.tile_end || consume_word && word_pair_q &&
@@ -352,14 +478,31 @@ module fj_dwt_vert
             mode_q       <= MODE_FLUSH;
             flush_comp_q <= '0;
             flush_low_q  <= 1'b0;
+            flush_line_q <= '0;
             word_index_q <= '0;
           end
         end
         MODE_FLUSH: begin
           if (decide && flush_skip) begin
-            flush_low_q <= 1'b0;
+            flush_low_q  <= 1'b0;
+            flush_line_q <= '0;
             if (flush_comp_q >= desc.last_component) mode_q <= MODE_END;
             else flush_comp_q <= flush_comp_q + 1'b1;
+          end else if (filter97) begin
+            if (issue) word_index_q <= flush_line_done ? '0 : word_index_q + 1'b1;
+            if (issue && flush_line_done && decided.emit && decided.tag.high) begin
+              high_y_q[comp] <= high_y_q[comp] + 1'b1;
+            end
+            if (issue && flush_line_done && decided.emit && !decided.tag.high) begin
+              low_y_q[comp] <= low_y_q[comp] + 1'b1;
+            end
+            if (flush_next97) begin
+              flush_line_q <= flush_line_q + 1'b1;
+              if (flush_line_q == 2'd3) begin
+                if (flush_comp_q >= desc.last_component) mode_q <= MODE_END;
+                else flush_comp_q <= flush_comp_q + 1'b1;
+              end
+            end
           end else if (issue) begin
             word_index_q <= flush_line_done ? '0 : word_index_q + 1'b1;
             if (flush_line_done) begin
@@ -388,10 +531,37 @@ module fj_dwt_vert
     end
   end
 
+  // A 9/7 virtual line ends with its last word or is skipped whole
+  assign flush_next97 = decide && !flush_skip && (line_skip || issue && flush_line_done);
+
   always_ff @(posedge clk) begin
     if (decide) begin
-      write_hist_addr_q[0] <= op.addr;
-      write_hist_addr_q[1] <= write_hist_addr_q[0];
+      write_hist_addr_q[0] <= decided.addr;
+      for (int i = 1; i < HazardDepth; i++) write_hist_addr_q[i] <= write_hist_addr_q[i-1];
+    end
+  end
+
+  // Pacing. A 9/7 line that leaves the level is followed by two idle decision
+  // slots, in which the row stage flushes the line's last pairs.
+  assign weight = issue && filter97 && decided.emit ? 2'd1 + 2'(decided.tag.line_last) : 2'd0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gap_q     <= '0;
+      drain_q   <= '0;
+      busy53_q  <= '0;
+      reserve_q <= '0;
+      for (int i = 0; i < RELEASE_97; i++) release_q[i] <= '0;
+    end else begin
+      if (issue && filter97 && decided.emit && decided.tag.line_last) gap_q <= 2'd2;
+      else if (!phase_q && gap_q != '0) gap_q <= gap_q - 1'b1;
+      if (issue && filter97) drain_q <= 6'(DRAIN_97);
+      else if (drain_q != '0) drain_q <= drain_q - 1'b1;
+      if (issue && !filter97) busy53_q <= 5'd20;
+      else if (busy53_q != '0) busy53_q <= busy53_q - 1'b1;
+      release_q[0] <= weight;
+      for (int i = 1; i < RELEASE_97; i++) release_q[i] <= release_q[i-1];
+      reserve_q <= reserve_q + ReserveW'(weight) - ReserveW'(release_q[RELEASE_97-1]);
     end
   end
 
@@ -400,18 +570,23 @@ module fj_dwt_vert
 
   always_ff @(posedge clk) begin
     if (!rst_n) valid_q <= '0;
-    else valid_q <= {valid_q[5:0], issue};
+    else valid_q <= {valid_q[LastStage-1:0], issue};
   end
 
   always_ff @(posedge clk) begin
-    if (issue) op_q <= op;
+    if (issue) op_q <= decided;
     v1_q <= op_q;
     v2_q <= v1_q;
     v3_q <= v2_q;
     v4_q <= v3_q;
     v5_q <= v4_q;
     v6_q <= v5_q;
+    deep_q[0] <= v6_q;
+    for (int i = 1; i < DeepStages; i++) deep_q[i] <= deep_q[i-1];
   end
+
+  assign write97 = deep_q[WriteStage97-7];
+  assign last97  = deep_q[LastStage-7];
 
   // Operands; a buffer that was not read counts as zero
   always_ff @(posedge clk) begin
@@ -470,9 +645,38 @@ module fj_dwt_vert
     v6_new_q  <= v5_new_q;
   end
 
+  // 9/7 lifting
+  fj_dwt_vert97 u_vert97 (
+      .clk           (clk),
+      .temporal_rdata(temporal_rdata),
+      .data_rdata    (data_rdata),
+      .read_temporal (v1_q.read_temporal),
+      .read_data     (v1_q.read_data),
+      .sample_lift   (v2_q.tag.sample),
+      .sample_write  (write97.tag.sample),
+      .sample_out    (last97.tag.sample),
+      .mirror_a      (v2_q.mirror[MirrorANext:MirrorAPrev]),
+      .mirror_b      (v5_q.mirror[MirrorBNext:MirrorBPrev]),
+      .mirror_c      (deep_q[StageC-7].mirror[MirrorCNext:MirrorCPrev]),
+      .mirror_d      (deep_q[StageD-7].mirror[MirrorDNext:MirrorDPrev]),
+      .out_sel       (last97.out_sel),
+      .temporal_wdata(temporal_wdata97),
+      .out_word      (out_word97),
+      .clip          (clip97)
+  );
+
+  // Only clips of words that leave the level count
+  always_ff @(posedge clk) begin
+    if (!rst_n) clip <= 1'b0;
+    else clip <= valid_q[LastStage] && last97.tag.filter == FILTER_97 && last97.emit && clip97;
+  end
+
   // Output word
   always_ff @(posedge clk) begin
-    if (valid_q[6]) begin
+    if (valid_q[LastStage] && last97.tag.filter == FILTER_97) begin
+      out_q        <= last97.tag;
+      out_q.sample <= out_word97;
+    end else if (valid_q[6] && v6_q.tag.filter == FILTER_53) begin
       out_q <= v6_q.tag;
       for (int lane = 0; lane < WordSamples; lane++) begin
         case (v6_q.out_sel)
@@ -488,28 +692,38 @@ module fj_dwt_vert
 
   always_ff @(posedge clk) begin
     if (!rst_n) out_valid_q <= 1'b0;
-    else out_valid_q <= valid_q[6] && v6_q.emit;
+    else
+      out_valid_q <= valid_q[6] && v6_q.tag.filter == FILTER_53 && v6_q.emit ||
+        valid_q[LastStage] && last97.tag.filter == FILTER_97 && last97.emit;
   end
 
   assign out_valid = out_valid_q;
-  assign out_data = out_q;
+  assign out_data  = out_q;
 
   // ---------------------------------------------------------------------
   // Line buffers. Reads come one cycle after a decision (odd cycles) and
-  // writes from the v5 stage (even cycles).
+  // writes from the v5 stage for 5/3 or the write stage for 9/7 (even
+  // cycles). The two never write in one cycle, because a 5/3 word only
+  // starts once the 9/7 words have drained.
 
-  assign temporal_we = valid_q[5] && v5_q.write_temporal;
+  logic write53;
+  logic write97_valid;
+
+  assign write53 = valid_q[5] && v5_q.tag.filter == FILTER_53;
+  assign write97_valid = valid_q[WriteStage97] && write97.tag.filter == FILTER_97;
+  assign temporal_we = write53 && v5_q.write_temporal || write97_valid && write97.write_temporal;
   assign temporal_ce = temporal_we || valid_q[0] && op_q.read_temporal;
-  assign temporal_addr = temporal_we ? v5_q.addr : op_q.addr;
-  assign data_we = valid_q[5] && v5_q.write_data;
+  assign temporal_addr = !temporal_we ? op_q.addr : write97_valid ? write97.addr : v5_q.addr;
+  assign data_we = write53 && v5_q.write_data || write97_valid && write97.write_data;
   assign data_ce = data_we || valid_q[0] && op_q.read_data;
-  assign data_addr = data_we ? v5_q.addr : op_q.addr;
-  assign data_wdata = v5_q.tag.sample;
+  assign data_addr = !data_we ? op_q.addr : write97_valid ? write97.addr : v5_q.addr;
+  assign data_wdata = write97_valid ? write97.tag.sample : v5_q.tag.sample;
 
   always_comb begin
     temporal_wdata = '0;
     temporal_wdata[TemporalEven] = v5_q.tag.sample;
     temporal_wdata[TemporalHigh] = v5_new_q;
+    if (write97_valid) temporal_wdata = temporal_wdata97;
   end
 
   fj_ram_sp #(

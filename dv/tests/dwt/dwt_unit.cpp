@@ -1,12 +1,17 @@
-// fj_dwt against the integer 5/3 model: every coefficient of every subband, markers and order
+// fj_dwt against the integer 5/3 model and the double-precision 9/7 model: every coefficient of every
+// subband, markers and order
 #include <algorithm>
 #include <cinttypes>
 #include <cmath>
 #include <cstdint>
 #include <cstdio>
+#include <cstdlib>
 #include <deque>
+#include <fstream>
 #include <memory>
+#include <sstream>
 #include <string>
+#include <unistd.h>
 #include <vector>
 
 #include "Vfj_dwt_tb.h"
@@ -25,7 +30,14 @@ using fj::Tick;
 // Values and widths of fj_pkg
 enum Format : unsigned { kFormatMono = 0, kFormatYuv444 = 1, kFormatYuv422 = 2 };
 enum Mct : unsigned { kMctNone = 0, kMctRct = 1 };
+enum Filter : unsigned { kFilter53 = 0, kFilter97 = 1 };
 constexpr unsigned kSampleW = 22;
+// 9/7 samples come with 18 - B fractional bits and leave with 14 - B
+constexpr int kLiftBits = 18;
+constexpr int kCoefBits = 14;
+// Accuracy bound of the 9/7 coefficients against double-precision lifting, in LSB
+constexpr double kTolerance97 = 2.0;
+const char* const kModel97 = "dv/gen/dwt97.py";
 constexpr unsigned kCoefW = 18;
 constexpr int kMaxLevels = 5;
 constexpr int64_t kCoordLimit = 1 << 13;
@@ -73,6 +85,7 @@ struct TileSpec {
   int levels = 5;
   Pattern pattern = Pattern::Random;
   int bits = 8;  // signed range of the samples; 13 is the RCT chroma range of 12-bit input
+  Filter filter = kFilter53;
 };
 
 struct SampleBeat {
@@ -86,6 +99,8 @@ struct SampleBeat {
 
 struct BandCursor {
   const model::SubbandCoefficients* band = nullptr;
+  const std::vector<double>* real = nullptr;  // 9/7 values in sample units, raster order
+  int level = 0;
   int64_t width = 0;
   int64_t height = 0;
   int64_t next = 0;  // coefficients delivered, raster order
@@ -111,6 +126,8 @@ struct Tile {
 
   std::vector<model::SampleArray> planes;
   std::vector<model::Decomposition> expected;
+  std::vector<std::vector<double>> expected97;  // by cursor slot
+  bool solved = false;
   std::vector<SampleBeat> beats;
   uint64_t samples = 0;
   uint64_t coef_beats = 0;
@@ -194,6 +211,10 @@ TilePtr make_tile(const TileSpec& spec, Rng& rng, const std::string& note = "") 
   tile->mct = (spec.format == kFormatYuv444 && rng.chance(0.5)) ? kMctRct : kMctNone;
   tile->block_32 = static_cast<unsigned>(rng.below(2));
   tile->depth = static_cast<unsigned>(std::min(12, std::max(8, spec.bits)));
+  if (spec.filter == kFilter97 && (spec.bits < 8 || spec.bits > 12)) {
+    std::fprintf(stderr, "dwt: 9/7 tile of %d bits\n", spec.bits);
+    std::abort();
+  }
   tile->image_x0 = static_cast<int64_t>(rng.below(static_cast<uint64_t>(spec.x0 + 1)));
   tile->image_y0 = static_cast<int64_t>(rng.below(static_cast<uint64_t>(spec.y0 + 1)));
   for (int c = 0; c < 3; ++c) {
@@ -204,8 +225,9 @@ TilePtr make_tile(const TileSpec& spec, Rng& rng, const std::string& note = "") 
   tile->coded_base = static_cast<uint32_t>(rng.next());
 
   char text[200];
-  std::snprintf(text, sizeof(text), "%s%" PRId64 "x%" PRId64 " at (%" PRId64 ",%" PRId64 ") %s NL=%d %s %d-bit",
-                note.empty() ? "" : (note + " ").c_str(), spec.width, spec.height, spec.x0, spec.y0,
+  std::snprintf(text, sizeof(text), "%s%s %" PRId64 "x%" PRId64 " at (%" PRId64 ",%" PRId64 ") %s NL=%d %s %d-bit",
+                note.empty() ? "" : (note + " ").c_str(), spec.filter == kFilter97 ? "9/7" : "5/3", spec.width,
+                spec.height, spec.x0, spec.y0,
                 spec.format == kFormatMono ? "mono" : spec.format == kFormatYuv444 ? "4:4:4" : "4:2:2", spec.levels,
                 pattern_text(spec.pattern), spec.bits);
   tile->name = text;
@@ -213,9 +235,10 @@ TilePtr make_tile(const TileSpec& spec, Rng& rng, const std::string& note = "") 
   for (unsigned c = 0; c < components; ++c) {
     model::SampleArray plane(component_rect(spec, c));
     fill_plane(plane, spec, rng);
-    tile->expected.push_back(model::forward_53(plane, spec.levels));
+    if (spec.filter == kFilter53) tile->expected.push_back(model::forward_53(plane, spec.levels));
     tile->planes.push_back(std::move(plane));
   }
+  const int fraction = spec.filter == kFilter97 ? kLiftBits - spec.bits : 0;
 
   // line y of components 0, 1, 2, two samples a beat
   for (int64_t y = spec.y0; y < spec.y0 + spec.height; ++y) {
@@ -225,8 +248,9 @@ TilePtr make_tile(const TileSpec& spec, Rng& rng, const std::string& note = "") 
       for (int64_t x = area.x0; x < area.x1; x += 2) {
         SampleBeat beat{};
         beat.second_valid = x + 1 < area.x1;
-        beat.sample[0] = plane.at(x, y);
-        beat.sample[1] = beat.second_valid ? plane.at(x + 1, y) : static_cast<int32_t>(rng.below(1 << 12));
+        beat.sample[0] = plane.at(x, y) * (1 << fraction);
+        beat.sample[1] = beat.second_valid ? plane.at(x + 1, y) * (1 << fraction)
+                                           : static_cast<int32_t>(rng.below(1 << 12));
         beat.component = static_cast<uint8_t>(c);
         beat.line_first = x == area.x0;
         beat.line_last = x + 2 >= area.x1;
@@ -239,6 +263,8 @@ TilePtr make_tile(const TileSpec& spec, Rng& rng, const std::string& note = "") 
   tile->beats.back().tile_last = true;
 
   tile->cursors.resize(3 * 16);
+  if (spec.filter == kFilter97) return tile;  // the cursors come with the 9/7 model's answer
+  tile->solved = true;
   for (unsigned c = 0; c < components; ++c) {
     for (const model::SubbandCoefficients& band : tile->expected[c].subbands) {
       BandCursor& cursor =
@@ -251,6 +277,120 @@ TilePtr make_tile(const TileSpec& spec, Rng& rng, const std::string& note = "") 
   }
   return tile;
 }
+
+// Runs the NumPy 9/7 model once on every tile-component of the tiles not yet solved
+bool solve_97(const std::vector<TilePtr>& tiles, std::string& problem) {
+  std::vector<Tile*> pending;
+  for (const TilePtr& tile : tiles)
+    if (!tile->solved && tile->spec.filter == kFilter97) pending.push_back(tile.get());
+  if (pending.empty()) return true;
+
+  const char* folder = std::getenv("TMPDIR");
+  std::string base = std::string(folder && *folder ? folder : "/tmp") + "/dwt_unit_XXXXXX";
+  std::vector<char> name(base.begin(), base.end());
+  name.push_back('\0');
+  const int handle = mkstemp(name.data());
+  if (handle < 0) {
+    problem = "no temporary file for the 9/7 model";
+    return false;
+  }
+  close(handle);
+  const std::string request = name.data();
+  const std::string answer = request + ".out";
+  {
+    std::ofstream out(request);
+    for (size_t t = 0; t < pending.size(); ++t) {
+      for (size_t c = 0; c < pending[t]->planes.size(); ++c) {
+        const model::SampleArray& plane = pending[t]->planes[c];
+        const model::Rect& area = plane.area;
+        out << "tile " << t << "." << c << " " << area.x0 << " " << area.y0 << " " << area.x1 << " " << area.y1 << " "
+            << pending[t]->spec.levels << "\n";
+        for (int64_t y = area.y0; y < area.y1; ++y) {
+          for (int64_t x = area.x0; x < area.x1; ++x) out << (x == area.x0 ? "" : " ") << plane.at(x, y);
+          out << "\n";
+        }
+      }
+    }
+  }
+  const std::string command =
+      std::string("python3 ") + kModel97 + " --batch " + request + " --out " + answer + " > " + answer + ".log 2>&1";
+  const int status = std::system(command.c_str());
+  std::ifstream in(answer);
+  if (status != 0 || !in) {
+    problem = "the 9/7 model failed (" + command + ")";
+    return false;
+  }
+
+  std::string line;
+  Tile* tile = nullptr;
+  unsigned component = 0;
+  while (std::getline(in, line)) {
+    std::istringstream words(line);
+    std::string kind;
+    words >> kind;
+    if (kind == "tile") {
+      std::string id;
+      words >> id;
+      const size_t dot = id.find('.');
+      tile = pending.at(std::stoul(id.substr(0, dot)));
+      component = static_cast<unsigned>(std::stoul(id.substr(dot + 1)));
+    } else if (kind == "subband" && tile) {
+      int resolution = 0;
+      int level = 0;
+      std::string band_name;
+      int64_t x0 = 0, y0 = 0, x1 = 0, y1 = 0;
+      words >> resolution >> band_name >> level >> x0 >> y0 >> x1 >> y1;
+      const unsigned band = band_name == "LL" ? 0 : band_name == "HL" ? 1 : band_name == "LH" ? 2 : 3;
+      const size_t slot = cursor_slot(component, static_cast<unsigned>(resolution), band);
+      if (tile->expected97.size() < tile->cursors.size()) tile->expected97.resize(tile->cursors.size());
+      std::vector<double>& values = tile->expected97[slot];
+      for (int64_t y = y0; y < y1; ++y) {
+        std::getline(in, line);
+        std::istringstream row(line);
+        double value = 0;
+        while (row >> value) values.push_back(value);
+      }
+      BandCursor& cursor = tile->cursors[slot];
+      cursor.level = level;
+      cursor.width = x1 > x0 ? x1 - x0 : 0;
+      cursor.height = y1 > y0 ? y1 - y0 : 0;
+      if (static_cast<int64_t>(values.size()) != cursor.width * cursor.height) {
+        problem = "the 9/7 model answered a subband of the wrong size";
+        return false;
+      }
+      tile->coef_beats += static_cast<uint64_t>(cursor.height * ((cursor.width + 1) / 2));
+    }
+  }
+  for (Tile* done : pending) {
+    for (size_t slot = 0; slot < done->expected97.size(); ++slot)
+      if (done->cursors[slot].width * done->cursors[slot].height > 0) done->cursors[slot].real = &done->expected97[slot];
+    done->solved = true;
+  }
+  std::remove(request.c_str());
+  std::remove(answer.c_str());
+  std::remove((answer + ".log").c_str());
+  return true;
+}
+
+// Worst 9/7 error per level (0 to 5) and input depth (8 to 12), in LSB of the coefficient
+struct ErrorTable {
+  double worst[6][5] = {};
+  uint64_t count[6][5] = {};
+
+  void add(int level, int bits, double error) {
+    double& slot = worst[level][bits - 8];
+    slot = std::max(slot, error);
+    ++count[level][bits - 8];
+  }
+
+  void print() const {
+    for (int level = 0; level <= 5; ++level)
+      for (int bits = 8; bits <= 12; ++bits)
+        if (count[level][bits - 8])
+          std::printf("dwt 9/7 error: level %d, %d-bit input: worst %.3f LSB over %" PRIu64 " coefficients\n", level,
+                      bits, worst[level][bits - 8], count[level][bits - 8]);
+  }
+};
 
 struct Traffic {
   double tile_gap = 0.0;
@@ -381,7 +521,7 @@ class Source : public fj::Agent {
     top_.tile_in_last_tile = tile.last_tile;
     top_.tile_in_format = spec.format;
     top_.tile_in_mct = tile.mct;
-    top_.tile_in_filter = 0;
+    top_.tile_in_filter = spec.filter;
     top_.tile_in_levels = static_cast<unsigned>(spec.levels);
     top_.tile_in_block_32 = tile.block_32;
     top_.tile_in_depth = tile.depth;
@@ -414,6 +554,8 @@ class Sink : public fj::Agent {
  public:
   Sink(Top& top, fj::Checker& checker, Rng rng, const Traffic& traffic, std::vector<TilePtr>& accepted)
       : top_(top), checker_(checker), rng_(rng), traffic_(traffic), accepted_(accepted) {}
+
+  ErrorTable errors;
 
   size_t tiles_done() const { return coef_tile_; }
   size_t tile_outs() const { return tile_out_next_; }
@@ -496,7 +638,7 @@ class Sink : public fj::Agent {
     const bool known_band = component < tile.components() && resolution <= unsigned(tile.spec.levels) &&
                             (resolution == 0 ? band == 0 : band != 0);
     BandCursor* cursor = known_band ? &tile.cursors[cursor_slot(component, resolution, band)] : nullptr;
-    if (!cursor || !cursor->band || cursor->next >= cursor->width * cursor->height) {
+    if (!cursor || !(cursor->band || cursor->real) || cursor->next >= cursor->width * cursor->height) {
       checker_.error("dwt: tile %zu (%s): extra beat component %u resolution %u %s x %u y %u", coef_tile_,
                      tile.name.c_str(), component, resolution, band_text(band), top_.coef_x, top_.coef_y);
       if (tile_last) finish_tile(tile, tick);
@@ -506,11 +648,20 @@ class Sink : public fj::Agent {
     const int64_t x = cursor->next % cursor->width;
     const int64_t y = cursor->next / cursor->width;
     const bool pair_expected = x + 1 < cursor->width;
-    const model::SampleArray& values = cursor->band->values;
-    const int32_t first_expected = values.at(values.area.x0 + x, values.area.y0 + y);
-    const int32_t second_expected = pair_expected ? values.at(values.area.x0 + x + 1, values.area.y0 + y) : 0;
     const int32_t first = sign_extend(top_.coef_first, kCoefW);
     const int32_t second = sign_extend(top_.coef_second, kCoefW);
+    if (cursor->real) {
+      check_97(tile, *cursor, component, resolution, band, x, y, first, pair_expected, second);
+    } else {
+      const model::SampleArray& values = cursor->band->values;
+      const int32_t first_expected = values.at(values.area.x0 + x, values.area.y0 + y);
+      const int32_t second_expected = pair_expected ? values.at(values.area.x0 + x + 1, values.area.y0 + y) : 0;
+      checker_.check(first == first_expected && (!pair_expected || second == second_expected),
+                     "dwt: tile %zu (%s) component %u resolution %u %s x %" PRId64 " y %" PRId64
+                     ": expected %d %d, seen %d %d",
+                     coef_tile_, tile.name.c_str(), component, resolution, band_text(band), x, y, first_expected,
+                     second_expected, first, pair_expected ? second : 0);
+    }
     cursor->next += pair_expected ? 2 : 1;
     ++tile.coef_beats_seen;
     const bool row_last_expected = x + (pair_expected ? 2 : 1) == cursor->width;
@@ -523,11 +674,6 @@ class Sink : public fj::Agent {
                    " second_valid %d, seen x %u y %u second_valid %d",
                    coef_tile_, tile.name.c_str(), component, resolution, band_text(band), cursor->width,
                    cursor->height, x, y, pair_expected, top_.coef_x, top_.coef_y, pair);
-    checker_.check(first == first_expected && (!pair_expected || second == second_expected),
-                   "dwt: tile %zu (%s) component %u resolution %u %s x %" PRId64 " y %" PRId64
-                   ": expected %d %d, seen %d %d",
-                   coef_tile_, tile.name.c_str(), component, resolution, band_text(band), x, y, first_expected,
-                   second_expected, first, pair_expected ? second : 0);
     checker_.check(row_last == row_last_expected && band_last == band_last_expected && tile_last == tile_last_expected,
                    "dwt: tile %zu (%s) component %u resolution %u %s x %" PRId64 " y %" PRId64
                    ": expected row_last %d band_last %d tile_last %d, seen %d %d %d",
@@ -535,6 +681,23 @@ class Sink : public fj::Agent {
                    band_last_expected, tile_last_expected, row_last, band_last, tile_last);
 
     if (tile_last || tile_last_expected) finish_tile(tile, tick);
+  }
+
+  // Both coefficients of a 9/7 beat within the tolerance of the double-precision model
+  void check_97(const Tile& tile, const BandCursor& cursor, unsigned component, unsigned resolution, unsigned band,
+                int64_t x, int64_t y, int32_t first, bool pair, int32_t second) {
+    const double scale = double(1 << (kCoefBits - tile.spec.bits));
+    for (int k = 0; k < (pair ? 2 : 1); ++k) {
+      const double expected = (*cursor.real)[static_cast<size_t>(y * cursor.width + x + k)] * scale;
+      const int32_t seen = k == 0 ? first : second;
+      const double error = std::fabs(double(seen) - expected);
+      errors.add(cursor.level, tile.spec.bits, error);
+      checker_.check(error <= kTolerance97,
+                     "dwt: tile %zu (%s) component %u resolution %u %s x %" PRId64 " y %" PRId64
+                     ": expected %.3f, seen %d, %.3f LSB off",
+                     coef_tile_, tile.name.c_str(), component, resolution, band_text(band), x + k, y, expected, seen,
+                     error);
+    }
   }
 
   void finish_tile(Tile& tile, const Tick& tick) {
@@ -563,9 +726,18 @@ struct Bench {
   uint64_t samples_run = 0;
   bool halted = false;  // after a hang the queues no longer match the design
 
+  bool solve(const std::vector<TilePtr>& tiles) {
+    std::string problem;
+    if (solve_97(tiles, problem)) return true;
+    sim.error("dwt: %s", problem.c_str());
+    halted = true;
+    return false;
+  }
+
   // Runs the tiles back to back; false if they did not all come out
   bool run(const std::vector<TilePtr>& tiles, const char* what) {
     if (halted || !sim.running()) return false;
+    if (!solve(tiles)) return false;
     uint64_t samples = 0;
     for (const TilePtr& tile : tiles) {
       source.push(tile);
@@ -664,8 +836,76 @@ int main(int argc, char** argv) {
   };
   auto random_bits = [&] { return 8 + static_cast<int>(rng.below(5)); };
   auto format_at = [](int i) { return i % 4 == 1 ? kFormatYuv444 : i % 4 == 3 ? kFormatYuv422 : kFormatMono; };
+  auto with = [](TileSpec spec, int filter) {
+    spec.filter = (filter & 1) ? kFilter97 : kFilter53;
+    return spec;
+  };
+
+  // Resets in mid-tile, then offers a tile in the first cycle after reset. The
+  // small variant cuts a smaller tile.
+  auto reset_rounds = [&](int rounds, bool small) {
+    for (int round = 0; round < rounds && sim.running() && !bench.halted; ++round) {
+      traffic(0.1, 0.1, 0.3, 0.1);
+      const int64_t victim_width = small ? 64 : 96;
+      const int64_t victim_height = small ? 32 : 48;
+      const TilePtr victim = make_tile(
+          with(spec_of(rng, victim_width, victim_height, kFormatYuv444, 5, Pattern::Random, 10, round), round + 1), rng);
+      const TilePtr next =
+          make_tile(with(spec_of(rng, 40, 24, kFormatMono, 3, Pattern::Random, 10, round + 1), round), rng);
+      if (!bench.solve({victim, next})) return;
+      source.push(victim);
+      source.push(next);
+      const uint64_t start = sim.cycle();
+      const size_t stop_beat = victim->beats.size() / (round == 0 ? 2 : 1);
+      sim.run_until([&] {
+        return (victim->beats_sent >= stop_beat && victim->coef_beats_seen > 20) || sim.cycle() - start > 200000;
+      });
+      sim.check(victim->beats_sent >= stop_beat, "dwt: reset round %d: tile never reached its middle", round);
+      std::printf("dwt: reset %d after %zu of %zu sample beats and %" PRIu64 " coefficient beats\n", round,
+                  victim->beats_sent, victim->beats.size(), victim->coef_beats_seen);
+      sim.assert_reset();
+      sim.step(2 + rng.below(6));
+      sim.release_reset();
+
+      traffic(0.0, 0.0, 0.2, 0.0);
+      source.traffic.wait_for_accept = false;
+      const TilePtr fresh = make_tile(
+          with(spec_of(rng, 48, 20, kFormatYuv444, 4 + round, Pattern::Random, 12, 3), round + 1), rng, "after reset");
+      const uint64_t first_cycle = sim.cycle();
+      bench.run({fresh}, "after reset");
+      if (fresh->accepted)
+        std::printf("dwt: tile after reset: command taken %" PRIu64 " cycles and first sample %" PRIu64
+                    " cycles after the first cycle out of reset\n",
+                    fresh->accept_cycle - first_cycle, fresh->first_sample_cycle - first_cycle);
+    }
+  };
+
+  auto report = [&] {
+    std::printf("dwt: %" PRIu64 " tiles, %" PRIu64 " samples, %" PRIu64 " coefficient beats (%" PRIu64
+                " single, %" PRIu64 " row_last, %" PRIu64 " band_last, %" PRIu64 " tile_last), %" PRIu64
+                " tile_out ahead of the previous tile's coefficients\n",
+                bench.tiles_run, bench.samples_run, sink.beats, sink.single_beats, sink.row_lasts, sink.band_lasts,
+                sink.tile_lasts, sink.early_tile_outs);
+    sink.errors.print();
+  };
 
   sim.reset(10);
+
+  // +short=1: two small tiles, then one reset in mid-tile and a tile from the first
+  // cycle after it
+  uint64_t short_run = 0;
+  sim.plusarg("short", short_run);
+  if (short_run) {
+    traffic(0.1, 0.1, 0.2, 0.1);
+    std::vector<TilePtr> tiles;
+    tiles.push_back(make_tile(spec_of(rng, 33, 17, kFormatYuv422, 2, Pattern::Ramp, 12, 1), rng));
+    tiles.push_back(make_tile(with(spec_of(rng, 64, 16, kFormatMono, 5, Pattern::Random, 10, 0), 1), rng));
+    tiles.push_back(make_tile(with(spec_of(rng, 21, 11, kFormatYuv444, 3, Pattern::Checker, 12, 3), 1), rng));
+    bench.run(tiles, "short");
+    reset_rounds(1, true);
+    report();
+    return sim.finish();
+  }
 
   // widths 1 to 1024, each with a listed height, every level count, odd and even origins
   {
@@ -675,13 +915,17 @@ int main(int argc, char** argv) {
       const Format format = format_at(i);
       const int64_t width = kSizes[i];
       const int64_t height = partner(width, format == kFormatMono ? area : area / 3, 2 * i + turn);
-      tiles.push_back(make_tile(spec_of(rng, width, height, format, (i + turn) % 6, Pattern::Random, random_bits(),
-                                        i + turn),
+      tiles.push_back(make_tile(with(spec_of(rng, width, height, format, (i + turn) % 6, Pattern::Random,
+                                             random_bits(), i + turn),
+                                     i + turn / 2),
                                 rng));
     }
     // full-width lines of three components
     tiles.push_back(make_tile(spec_of(rng, 1024, 9, kFormatYuv444, 5, Pattern::Random, random_bits(), 3), rng));
     tiles.push_back(make_tile(spec_of(rng, 1023, 4, kFormatYuv444, 2 + turn % 2, Pattern::Random, 12, 0), rng));
+    tiles.push_back(make_tile(with(spec_of(rng, 1024, 7, kFormatYuv444, 5, Pattern::Random, random_bits(), 1), 1), rng));
+    tiles.push_back(
+        make_tile(with(spec_of(rng, 1023, 5, kFormatMono, 3 + turn % 3, Pattern::ZonePlate, 10, 2), 1), rng));
     bench.run(tiles, "width sweep");
   }
 
@@ -693,12 +937,15 @@ int main(int argc, char** argv) {
       const Format format = format_at(i + 2);
       const int64_t height = kSizes[i];
       const int64_t width = partner(height, format == kFormatMono ? area : area / 3, 3 * i + turn);
-      tiles.push_back(make_tile(spec_of(rng, width, height, format, (i + turn + 3) % 6, Pattern::Random, random_bits(),
-                                        i + turn + 1),
+      tiles.push_back(make_tile(with(spec_of(rng, width, height, format, (i + turn + 3) % 6, Pattern::Random,
+                                             random_bits(), i + turn + 1),
+                                     i + turn / 2 + 1),
                                 rng));
     }
     tiles.push_back(make_tile(spec_of(rng, 1, 2048, kFormatMono, 5, Pattern::Random, 12, turn), rng));
     tiles.push_back(make_tile(spec_of(rng, 2, 2047, kFormatMono, 4 + turn % 2, Pattern::Checker, 10, turn + 1), rng));
+    tiles.push_back(make_tile(with(spec_of(rng, 1, 2047, kFormatMono, 5, Pattern::Checker, 12, turn + 1), 1), rng));
+    tiles.push_back(make_tile(with(spec_of(rng, 3, 2048, kFormatMono, 5, Pattern::Random, 8, turn), 1), rng));
     bench.run(tiles, "height sweep");
   }
 
@@ -711,6 +958,13 @@ int main(int argc, char** argv) {
           make_tile(spec_of(rng, 65, 33, kFormatYuv444, levels, Pattern::Random, random_bits(), levels), rng));
       tiles.push_back(make_tile(spec_of(rng, 64, 64, kFormatMono, levels, Pattern::ZonePlate, 10, levels + 1), rng));
       tiles.push_back(make_tile(spec_of(rng, 33, 17, kFormatYuv422, levels, Pattern::Ramp, 12, levels + 2), rng));
+      tiles.push_back(
+          make_tile(with(spec_of(rng, 65, 33, kFormatYuv444, levels, Pattern::Random, random_bits(), levels + 3), 1),
+                    rng));
+      tiles.push_back(
+          make_tile(with(spec_of(rng, 64, 64, kFormatMono, levels, Pattern::ZonePlate, 10, levels), 1), rng));
+      tiles.push_back(
+          make_tile(with(spec_of(rng, 33, 17, kFormatYuv422, levels, Pattern::Ramp, 12, levels + 1), 1), rng));
     }
     bench.run(tiles, "levels");
   }
@@ -724,8 +978,9 @@ int main(int argc, char** argv) {
     for (const auto& size : small) {
       for (int parity = 0; parity < 4; ++parity, ++k) {
         const int levels = (k % 3 == 0) ? 5 : static_cast<int>(rng.below(6));
-        tiles.push_back(make_tile(spec_of(rng, size[0], size[1], format_at(k), levels, Pattern::Random,
-                                          random_bits(), parity),
+        tiles.push_back(make_tile(with(spec_of(rng, size[0], size[1], format_at(k), levels, Pattern::Random,
+                                               random_bits(), parity),
+                                       k + k / 4),
                                   rng));
       }
     }
@@ -734,6 +989,7 @@ int main(int argc, char** argv) {
     corner.x0 = kCoordLimit - 1 - corner.width - 1;
     corner.y0 = kCoordLimit - 1 - corner.height;
     tiles.push_back(make_tile(corner, rng, "top corner"));
+    tiles.push_back(make_tile(with(corner, 1), rng, "top corner"));
     bench.run(tiles, "one-sample subbands");
   }
 
@@ -753,6 +1009,27 @@ int main(int argc, char** argv) {
     bench.run(tiles, "full scale");
   }
 
+  // 9/7 at full scale: one-pixel checkerboards, zone plates, noise and extremes of 8, 10 and 12 bits at
+  // five levels, on every origin parity
+  {
+    traffic(0.1, 0.1, 0.2, 0.1);
+    std::vector<TilePtr> tiles;
+    for (int bits = 8; bits <= 12; bits += 2) {
+      const int parity = bits / 2 + turn;
+      tiles.push_back(make_tile(with(spec_of(rng, 64, 64, kFormatMono, 5, Pattern::Checker, bits, parity), 1), rng));
+      tiles.push_back(
+          make_tile(with(spec_of(rng, 63, 65, kFormatYuv444, 5, Pattern::Checker, bits, parity + 1), 1), rng));
+      tiles.push_back(
+          make_tile(with(spec_of(rng, 96, 64, kFormatMono, 5, Pattern::ZonePlate, bits, parity + 2), 1), rng));
+      tiles.push_back(
+          make_tile(with(spec_of(rng, 97, 63, kFormatYuv422, 5, Pattern::ZonePlate, bits, parity + 3), 1), rng));
+      tiles.push_back(make_tile(with(spec_of(rng, 64, 48, kFormatMono, 5, Pattern::Random, bits, parity), 1), rng));
+      tiles.push_back(
+          make_tile(with(spec_of(rng, 47, 65, kFormatMono, 5, Pattern::Extremes, bits, parity + 1), 1), rng));
+    }
+    bench.run(tiles, "9/7 full scale");
+  }
+
   // 4:2:2 with empty and one-column chroma
   {
     traffic(0.1, 0.1, 0.1, 0.1);
@@ -760,10 +1037,11 @@ int main(int argc, char** argv) {
     for (int levels = 0; levels <= kMaxLevels; ++levels) {
       // one column at an odd x, so both chroma components are empty
       tiles.push_back(make_tile(
-          spec_of(rng, 1, 9 + levels, kFormatYuv422, levels, Pattern::Random, 10, 1 + 2 * (levels & 1)), rng,
-          "empty chroma"));
-      tiles.push_back(make_tile(spec_of(rng, 1, 7, kFormatYuv422, levels, Pattern::Random, 10, 2 * (levels & 1)), rng));
-      tiles.push_back(make_tile(spec_of(rng, 2, 5, kFormatYuv422, levels, Pattern::Random, 10, 1), rng));
+          with(spec_of(rng, 1, 9 + levels, kFormatYuv422, levels, Pattern::Random, 10, 1 + 2 * (levels & 1)), levels),
+          rng, "empty chroma"));
+      tiles.push_back(make_tile(
+          with(spec_of(rng, 1, 7, kFormatYuv422, levels, Pattern::Random, 10, 2 * (levels & 1)), levels + 1), rng));
+      tiles.push_back(make_tile(with(spec_of(rng, 2, 5, kFormatYuv422, levels, Pattern::Random, 10, 1), levels), rng));
     }
     bench.run(tiles, "4:2:2 narrow");
   }
@@ -774,8 +1052,9 @@ int main(int argc, char** argv) {
     source.traffic.wait_for_accept = false;
     std::vector<TilePtr> tiles;
     for (int i = 0; i < 8; ++i)
-      tiles.push_back(make_tile(spec_of(rng, 1 + rng.below(70), 1 + rng.below(40), format_at(i),
-                                        static_cast<int>(rng.below(6)), Pattern::Random, random_bits(), i),
+      tiles.push_back(make_tile(with(spec_of(rng, 1 + rng.below(70), 1 + rng.below(40), format_at(i),
+                                             static_cast<int>(rng.below(6)), Pattern::Random, random_bits(), i),
+                                     static_cast<int>(rng.below(2))),
                                 rng));
     bench.run(tiles, "back to back");
   }
@@ -789,46 +1068,19 @@ int main(int argc, char** argv) {
     for (int i = 0; i < 8; ++i) {
       const Format format = static_cast<Format>(rng.below(3));
       const Pattern pattern = static_cast<Pattern>(rng.below(5));
-      const int bits = rng.chance(0.2) ? 13 : random_bits();
+      const int filter = static_cast<int>(rng.below(2));
+      const int bits = !filter && rng.chance(0.2) ? 13 : random_bits();
       const int64_t width = 1 + static_cast<int64_t>(rng.below(rng.chance(0.2) ? 1024 : 160));
       const int64_t height = 1 + static_cast<int64_t>(rng.below(std::max<uint64_t>(1, 6000 / width)));
-      tiles.push_back(make_tile(spec_of(rng, width, height, format, static_cast<int>(rng.below(6)), pattern, bits,
-                                        static_cast<int>(rng.below(4))),
+      tiles.push_back(make_tile(with(spec_of(rng, width, height, format, static_cast<int>(rng.below(6)), pattern,
+                                             bits, static_cast<int>(rng.below(4))),
+                                     filter),
                                 rng));
     }
     bench.run(tiles, "random mix");
   }
 
-  // reset in mid-tile, then a tile offered in the first cycle after reset
-  for (int round = 0; round < 2 && sim.running() && !bench.halted; ++round) {
-    traffic(0.1, 0.1, 0.3, 0.1);
-    const TilePtr victim = make_tile(spec_of(rng, 96, 48, kFormatYuv444, 5, Pattern::Random, 10, round), rng);
-    const TilePtr next = make_tile(spec_of(rng, 40, 24, kFormatMono, 3, Pattern::Random, 10, round + 1), rng);
-    source.push(victim);
-    source.push(next);
-    const uint64_t start = sim.cycle();
-    const size_t stop_beat = victim->beats.size() / (round == 0 ? 2 : 1);
-    sim.run_until([&] {
-      return (victim->beats_sent >= stop_beat && victim->coef_beats_seen > 20) || sim.cycle() - start > 200000;
-    });
-    sim.check(victim->beats_sent >= stop_beat, "dwt: reset round %d: tile never reached its middle", round);
-    std::printf("dwt: reset %d after %zu of %zu sample beats and %" PRIu64 " coefficient beats\n", round,
-                victim->beats_sent, victim->beats.size(), victim->coef_beats_seen);
-    sim.assert_reset();
-    sim.step(2 + rng.below(6));
-    sim.release_reset();
-
-    traffic(0.0, 0.0, 0.2, 0.0);
-    source.traffic.wait_for_accept = false;
-    const TilePtr fresh = make_tile(spec_of(rng, 48, 20, kFormatYuv444, 4 + round, Pattern::Random, 12, 3), rng,
-                                    "after reset");
-    const uint64_t first_cycle = sim.cycle();
-    bench.run({fresh}, "after reset");
-    if (fresh->accepted)
-      std::printf("dwt: tile after reset: command taken %" PRIu64 " cycles and first sample %" PRIu64
-                  " cycles after the first cycle out of reset\n",
-                  fresh->accept_cycle - first_cycle, fresh->first_sample_cycle - first_cycle);
-  }
+  reset_rounds(2, false);
 
   // throughput with coef_out always ready and no input gaps
   auto measure = [&](const TileSpec& spec, const char* what) {
@@ -861,11 +1113,16 @@ int main(int argc, char** argv) {
     spec.bits = 10;
     measure(spec, "512x288 three-component");
   }
+  if (measure_rate) {
+    TileSpec spec;
+    spec.width = 1024;
+    spec.height = static_cast<int64_t>(rate_height);
+    spec.levels = 5;
+    spec.bits = 10;
+    spec.filter = kFilter97;
+    measure(spec, "1024-wide mono 9/7");
+  }
 
-  std::printf("dwt: %" PRIu64 " tiles, %" PRIu64 " samples, %" PRIu64 " coefficient beats (%" PRIu64
-              " single, %" PRIu64 " row_last, %" PRIu64 " band_last, %" PRIu64 " tile_last), %" PRIu64
-              " tile_out ahead of the previous tile's coefficients\n",
-              bench.tiles_run, bench.samples_run, sink.beats, sink.single_beats, sink.row_lasts, sink.band_lasts,
-              sink.tile_lasts, sink.early_tile_outs);
+  report();
   return sim.finish();
 }

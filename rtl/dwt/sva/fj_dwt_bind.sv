@@ -14,7 +14,8 @@ bind fj_dwt fj_dwt_chk u_dwt_chk (
     .tile_out_data  (tile_out.data),
     .coef_out_valid (coef_out.valid),
     .coef_out_ready (coef_out.ready),
-    .coef_out_data  (coef_out.data)
+    .coef_out_data  (coef_out.data),
+    .clip           (clip)
 );
 
 bind fj_dwt_level fj_dwt_level_chk u_level_chk (
@@ -41,7 +42,17 @@ bind fj_dwt_level fj_dwt_level_chk u_level_chk (
     .low_pack_valid (low_pack_valid),
     .low_pack       (low_pack),
     .high_pack_valid(high_pack_valid),
-    .high_pack      (high_pack)
+    .high_pack      (high_pack),
+    .hout53_valid   (hout53_valid),
+    .hout97_valid   (hout97_valid)
+);
+
+bind fj_dwt_horz97 fj_dwt_horz97_chk u_horz97_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .beat_valid(beat_valid),
+    .end_valid (end_valid_q),
+    .pending   (pending_q)
 );
 
 bind fj_dwt_vert fj_dwt_vert_chk u_vert_chk (
@@ -59,9 +70,11 @@ bind fj_dwt_vert fj_dwt_vert_chk u_vert_chk (
     .desc(desc),
     .line_count(line_count_q),
     .temporal_read(valid_q[0] && op_q.read_temporal),
-    .temporal_write(valid_q[5] && v5_q.write_temporal),
+    .temporal_write(temporal_we),
     .data_read(valid_q[0] && op_q.read_data),
-    .data_write(valid_q[5] && v5_q.write_data),
+    .data_write(data_we),
+    .write53(write53 && (v5_q.write_temporal || v5_q.write_data)),
+    .write97(write97_valid && (write97.write_temporal || write97.write_data)),
     .desc_valid(desc_valid)
 );
 

@@ -15,7 +15,8 @@ module fj_dwt_chk
     input tile_cmd_t    tile_out_data,
     input logic         coef_out_valid,
     input logic         coef_out_ready,
-    input coef_beat_t   coef_out_data
+    input coef_beat_t   coef_out_data,
+    input logic         clip
 );
 
   localparam int unsigned CountW = 16;
@@ -110,15 +111,21 @@ module fj_dwt_chk
                    (!coef_out_data.tile_last || coef_out_data.row_last))
   else $error("%m: band_last or tile_last off a row's last beat");
 
-  // Only the 5/3 datapath is built
-  a_filter_built :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   tile_in_valid |-> tile_in_data.cfg.filter == FILTER_53)
-  else $error("%m: 9/7 tile, and only the 5/3 datapath is built");
-
   a_levels_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
                    tile_in_valid |-> tile_in_data.cfg.levels <= LevelW'(MaxLevels))
   else $error("%m: more than %0d levels", MaxLevels);
+
+  // Saturated 9/7 coefficients, counted here because the unit has no event port
+  logic [31:0] clips_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) clips_q <= '0;
+    else if (clip) clips_q <= clips_q + 1'b1;
+  end
+
+  final begin
+    if (clips_q != '0) $display("%m: %0d cycles with a saturated 9/7 coefficient", clips_q);
+  end
 
 endmodule

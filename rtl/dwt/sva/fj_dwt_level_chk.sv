@@ -28,8 +28,10 @@ module fj_dwt_level_chk
     input logic         low_pack_valid,
     input pack_beat_t   low_pack,
     input logic         high_pack_valid,
-    input pack_beat_t   high_pack
+    input pack_beat_t   high_pack,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic         hout53_valid,
+    input logic         hout97_valid
 );
 
   // Stream handshakes
@@ -86,9 +88,11 @@ module fj_dwt_level_chk
   assert property (@(posedge clk) disable iff (!rst_n) ll_push |-> ll_in_ready)
   else $error("%m: LL FIFO overflow");
 
-  // Coefficients fit their 18 bits. LL going down the cascade keeps 22.
+  // 5/3 coefficients fit their 18 bits. LL going down the cascade keeps 22,
+  // and 9/7 coefficients are rounded to 18 bits on the way out.
   a_low_fits :
-  assert property (@(posedge clk) disable iff (!rst_n) low_push && !low_pack.tile_end |-> fits_coef(
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   low_push && !low_pack.tile_end && low_pack.filter == FILTER_53 |-> fits_coef(
       low_pack.sample[0]
   ) && (!low_pack.second_valid || fits_coef(
       low_pack.sample[1]
@@ -107,7 +111,7 @@ module fj_dwt_level_chk
 
   a_high_fits :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   high_push && !high_pack.tile_end |-> fits_coef(
+                   high_push && !high_pack.tile_end && high_pack.filter == FILTER_53 |-> fits_coef(
       high_pack.sample[0]
   ) && (!high_pack.second_valid || fits_coef(
       high_pack.sample[1]
@@ -123,6 +127,11 @@ module fj_dwt_level_chk
         ),
         CoefW
     );
+
+  // A filter change waits for the other row engine to drain
+  a_one_row_engine :
+  assert property (@(posedge clk) disable iff (!rst_n) !(hout53_valid && hout97_valid))
+  else $error("%m: both row engines give a sample in one cycle");
 
   // Both packers see the same tile-end token
   a_tokens_together :

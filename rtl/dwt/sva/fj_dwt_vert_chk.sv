@@ -23,6 +23,8 @@ module fj_dwt_vert_chk
     input logic                         temporal_write,
     input logic                         data_read,
     input logic                         data_write,
+    input logic                         write53,
+    input logic                         write97,
     input logic                         desc_valid
 );
 
@@ -71,6 +73,10 @@ module fj_dwt_vert_chk
   a_data_port :
   assert property (@(posedge clk) disable iff (!rst_n) !(data_read && data_write))
   else $error("%m: data buffer read and write in one cycle");
+
+  a_one_filter_writes :
+  assert property (@(posedge clk) disable iff (!rst_n) !(write53 && write97))
+  else $error("%m: 5/3 and 9/7 words write back in one cycle");
 
   a_desc_present :
   assert property (@(posedge clk) disable iff (!rst_n) issue |-> desc_valid)
