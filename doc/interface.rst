@@ -436,7 +436,8 @@ may be read, once the write responses of all its block's jobs have returned.
      - coded-area byte address of job j, for j from 0 to 15
    * - 80 + 8k
      - pass k: bits 15:0 length in bytes, bit 16 kept, bits 21:17 plane,
-       bits 23:22 type (0 cleanup, 1 significance propagation, 2 refinement)
+       bits 23:22 type (0 cleanup, 1 significance propagation, 2 refinement),
+       bits 27:24 index of the job that coded the pass
    * - 84 + 8k
      - pass k: distortion reduction S, signed
    * - 448 to 511
@@ -491,6 +492,48 @@ exactly to 16384, 0 and 0:
 Each output is ``(kR * R + kG * G + kB * B + 2^(B-5)) >> (B - 4)``, an
 arithmetic shift of the level-shifted integers, which gives 18 - B fractional
 bits.
+
+The 9/7 wavelet lifts these 22-bit words with the four lifting steps and the
+scaling of the standard's Annex F (high-pass samples times K, low-pass samples
+times 1/K). Each constant c is applied as the integer ``C = round(c * 2^22)``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Step
+     - c
+     - C
+   * - first prediction (alpha)
+     - -1.586134342059924
+     - -6652730
+   * - first update (beta)
+     - -0.052980118572961
+     - -222215
+   * - second prediction (gamma)
+     - 0.882911075530934
+     - 3703197
+   * - second update (delta)
+     - 0.443506852043971
+     - 1860203
+   * - high-pass scaling (K)
+     - 1.230174104914001
+     - 5159724
+   * - low-pass scaling (1/K)
+     - 0.812893066115961
+     - 3409521
+
+A lifting step gives ``t + (((p + n) * C + 2^21) >> 22)`` for a target word t
+and its neighbours p and n, and a scaling gives ``(v * C + 2^21) >> 22``. The
+product is exact and ``>>`` is an arithmetic shift, so each result is rounded
+half up to the 22-bit grid, and it is then saturated to 22 bits signed. Where
+a neighbour lies outside the signal, the other neighbour is used twice, which
+is the standard's symmetric extension. The column results that the rows take
+and the LL band passed to the next level stay 22-bit words. A coefficient that
+leaves the transform (every subband of every level, the LL band of the deepest
+level and, with zero levels, the samples themselves) is rounded once, to an
+18-bit word with 14 - B fractional bits, as ``(v + 8) >> 4`` saturated to 18
+bits signed.
 
 In reversible mode the quantizer passes the integer coefficient through. A
 magnitude beyond 16 bits is clipped to 65535 with its sign kept and raises
@@ -703,6 +746,10 @@ decides: the coded bytes, F plus the length of every pass of every block
 (zero for status AXI), and the final bytes, ``F + ceil((E + U) / 7)`` for
 status OK and zero otherwise. A frame that arrived poisoned, or whose record
 reads returned an error, is decided with status AXI whatever its allotment.
+The records are read a second time after the decision, to give each block its
+kept count. A read that fails there cannot change a decision already sent, so
+that block and every later block of the frame keep no pass, which keeps the
+codestream within its budget, and the sizes are reported with status AXI.
 
 Each channel keeps an adapted threshold. The coded size of frame n updates the
 threshold used by frame n + 2, whatever the timing, and frames that end with
@@ -790,9 +837,16 @@ of the job served if it was behind it. A channel is eligible when its start
 is not after the system virtual time, or when no channel with a ready job
 starts earlier. Among eligible channels with a ready job, the one whose start
 plus charge is smallest wins (the lowest channel on a tie), and its start
-advances by the charge. A channel with no ready job has its start raised to
-the system virtual time. The reciprocals come from a table of weights 1 to
+advances by the charge. The reciprocals come from a table of weights 1 to
 15, so the weight sum needs no divider.
+
+A channel is backlogged while it has a block ready or in a coder, so it stays
+backlogged between two jobs of a block. An idle channel has its start raised
+to the system virtual time. A backlogged channel keeps its start, because
+the system virtual time may just have jumped to another channel's start, so
+a channel between jobs keeps the credit that it is owed. Its start is only
+raised to a floor one largest charge behind the system virtual time, and a
+channel served below the floor is charged from the floor.
 
 .. list-table::
    :header-rows: 1
