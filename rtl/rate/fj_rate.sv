@@ -588,7 +588,7 @@ module fj_rate
   assign late_error = state_q == T_READ2 && group_valid && group_final && info.error;
 
   always_ff @(posedge clk) begin
-    if (state_q == T_DECIDE) late_error_q <= 1'b0;
+    if (!rst_n || state_q == T_DECIDE) late_error_q <= 1'b0;
     else if (late_error) late_error_q <= 1'b1;
   end
 

@@ -283,16 +283,20 @@ module fj_rate_geometry
     end
   end
 
-  // Resolution rectangle and the precinct exponents of the resolution
-  assign reduce     = levels - resolution_q;
-  assign band_level = resolution_q == '0 ? levels : levels - resolution_q + 1'b1;
-  assign ppx        = precincts[resolution_q][3:0];
-  assign ppy        = precincts[resolution_q][7:4];
-  assign band_ppx   = resolution_q == '0 ? ppx : ppx - 1'b1;
-  assign band_ppy   = resolution_q == '0 ? ppy : ppy - 1'b1;
-  assign block_log2 = block_32 ? 4'd5 : 4'd6;
-  assign xcb        = band_ppx < block_log2 ? band_ppx : block_log2;
-  assign ycb        = band_ppy < block_log2 ? band_ppy : block_log2;
+  // Resolution rectangle and the precinct exponents of the resolution. The
+  // table is padded to the range of the resolution counter.
+  logic [2**LevelW-1:0][7:0] precinct_table;
+
+  assign precinct_table = {{(2 ** LevelW - MaxLevels - 1) * 8{1'b1}}, precincts};
+  assign reduce         = levels - resolution_q;
+  assign band_level     = resolution_q == '0 ? levels : levels - resolution_q + 1'b1;
+  assign ppx            = precinct_table[resolution_q][3:0];
+  assign ppy            = precinct_table[resolution_q][7:4];
+  assign band_ppx       = resolution_q == '0 ? ppx : ppx - 1'b1;
+  assign band_ppy       = resolution_q == '0 ? ppy : ppy - 1'b1;
+  assign block_log2     = block_32 ? 4'd5 : 4'd6;
+  assign xcb            = band_ppx < block_log2 ? band_ppx : block_log2;
+  assign ycb            = band_ppy < block_log2 ? band_ppy : block_log2;
 
   always_ff @(posedge clk) begin
     if (state_q == G_RESOLUTION) begin
@@ -371,10 +375,32 @@ module fj_rate_geometry
   logic [CountW-1:0] rows;
   logic [CountW-1:0] side;
 
-  assign region_x0 = rx0_q[band_q];
-  assign region_y0 = ry0_q[band_q];
-  assign region_x1 = rx1_q[band_q];
-  assign region_y1 = ry1_q[band_q];
+  // A case rather than an index, because band_q could address a fourth band
+  always_comb begin
+    case (band_q)
+      2'd1: begin
+        region_x0   = rx0_q[1];
+        region_y0   = ry0_q[1];
+        region_x1   = rx1_q[1];
+        region_y1   = ry1_q[1];
+        band_filled = filled[1];
+      end
+      2'd2: begin
+        region_x0   = rx0_q[2];
+        region_y0   = ry0_q[2];
+        region_x1   = rx1_q[2];
+        region_y1   = ry1_q[2];
+        band_filled = filled[2];
+      end
+      default: begin
+        region_x0   = rx0_q[0];
+        region_y0   = ry0_q[0];
+        region_x1   = rx1_q[0];
+        region_y1   = ry1_q[0];
+        band_filled = filled[0];
+      end
+    endcase
+  end
   assign columns = CountW'(((region_x1 + (GeoW'(1) << xcb) - 1'b1) >> xcb) - (region_x0 >> xcb));
   assign rows = CountW'(((region_y1 + (GeoW'(1) << ycb) - 1'b1) >> ycb) - (region_y0 >> ycb));
   assign side = columns > rows ? columns : rows;
@@ -398,10 +424,9 @@ module fj_rate_geometry
     end
   end
 
-  assign band_filled = filled[band_q];
 
   // Blocks
-  assign per_block   = block_32 ? addr_t'(3584) : addr_t'(12800);
+  assign per_block = block_32 ? addr_t'(3584) : addr_t'(12800);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

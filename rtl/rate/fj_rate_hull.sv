@@ -51,9 +51,11 @@ module fj_rate_hull
   hull_state_e                   state_q;
 
   // Points and stack
-  logic        [    LenSumW-1:0] length_point    [MaxPoints];
-  logic signed [   DistSumW-1:0] dist_point      [MaxPoints];
-  logic        [     PointW-1:0] stack           [MaxPoints];
+  // Sized to the index range; entry 0 holds the origin P(0) and the bottom
+  // of the stack
+  logic        [    LenSumW-1:0] length_point    [2**PointW];
+  logic signed [   DistSumW-1:0] dist_point      [2**PointW];
+  logic        [     PointW-1:0] stack           [2**PointW];
   logic        [      PassW-1:0] count_q;
   logic        [    LenSumW-1:0] length_run_q;
   logic        [  HalfDistW-1:0] dist_low_run_q;
@@ -79,17 +81,6 @@ module fj_rate_hull
   assign item_ready = state_q == H_ACCUM;
   assign take = item_valid && item_ready;
 
-  function automatic logic [LenSumW-1:0] length_at(input logic [PointW-1:0] index);
-    length_at = index == '0 ? '0 : length_point[index];
-  endfunction
-
-  function automatic logic signed [DistSumW-1:0] dist_at(input logic [PointW-1:0] index);
-    dist_at = index == '0 ? '0 : dist_point[index];
-  endfunction
-
-  function automatic logic [PointW-1:0] stack_at(input logic [PointW-1:0] index);
-    stack_at = index == '0 ? '0 : stack[index];
-  endfunction
 
   // Distortion of a pass is S times 4 to the power of its plane
   always_ff @(posedge clk) begin
@@ -181,16 +172,16 @@ module fj_rate_hull
     same_ts_pipe_q <= {same_ts_pipe_q[SameDepth-2:0], lt_q == ls_q};
   end
 
-  assign s_index = stack_at(sp_q - 1'b1);
-  assign t_index = stack_at(sp_q);
+  assign s_index = stack[sp_q-1'b1];
+  assign t_index = stack[sp_q];
 
   always_ff @(posedge clk) begin
-    ls_q <= length_at(s_index);
-    lt_q <= length_at(t_index);
-    lj_q <= length_at(next_q);
-    ds_q <= dist_at(s_index);
-    dt_q <= dist_at(t_index);
-    dj_q <= dist_at(next_q);
+    ls_q <= length_point[s_index];
+    lt_q <= length_point[t_index];
+    lj_q <= length_point[next_q];
+    ds_q <= dist_point[s_index];
+    dt_q <= dist_point[t_index];
+    dj_q <= dist_point[next_q];
   end
 
   // The differences stay in pieces, each its own signed number, so no carry
@@ -293,6 +284,9 @@ module fj_rate_hull
       length_or_q     <= '0;
       sp_q            <= '0;
       next_q          <= PointW'(1);
+      length_point[0] <= '0;
+      dist_point[0]   <= '0;
+      stack[0]        <= '0;
     end else begin
       if (add_valid_q) begin
         length_run_q   <= length_run_q + LenSumW'(add_length_q);
@@ -337,8 +331,8 @@ module fj_rate_hull
   logic [PointW-1:0] walk_a;
   logic [PointW-1:0] walk_e;
 
-  assign walk_a = stack_at(walk_index_q - 1'b1);
-  assign walk_e = stack_at(walk_index_q);
+  assign walk_a = stack[walk_index_q-1'b1];
+  assign walk_e = stack[walk_index_q];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -358,10 +352,10 @@ module fj_rate_hull
       walk_first_q[k] <= walk_first_q[k-1];
       walk_end_q[k]   <= walk_end_q[k-1];
     end
-    walk_la_q <= length_at(walk_a);
-    walk_le_q <= length_at(walk_e);
-    walk_da_q <= dist_at(walk_a);
-    walk_de_q <= dist_at(walk_e);
+    walk_la_q <= length_point[walk_a];
+    walk_le_q <= length_point[walk_e];
+    walk_da_q <= dist_point[walk_a];
+    walk_de_q <= dist_point[walk_e];
   end
 
   // Walk stage 2: low half of the gain, length and header bits

@@ -11,7 +11,6 @@ package fj_rate_pkg;
   localparam int unsigned LenSumW = 22;
   localparam int unsigned DistSumW = 62;
   localparam int unsigned PointW = 6;
-  localparam int unsigned MaxPoints = MaxPasses + 1;
   localparam int unsigned CrossPieces = 4;
 
   // Hull engines working on consecutive blocks, and the stages of a walk

@@ -1,9 +1,13 @@
 // fj_rate on fj_mem against the allotment model: decisions, kept passes and feedback
 #include <algorithm>
+#include <array>
 #include <cinttypes>
+#include <cmath>
 #include <cstdint>
 #include <cstdio>
 #include <deque>
+#include <functional>
+#include <memory>
 #include <string>
 #include <vector>
 
@@ -62,6 +66,8 @@ struct Frame {
   uint32_t tiles = 0;
   bool poisoned = false;
   bool read_error = false;
+  bool late_error = false;     // a record read fails in the second read only
+  size_t late_block = 0;
   int64_t fixed_bytes = 0;
   std::vector<model::RateBlock> blocks;  // passes cut at the first clear kept bit
   std::vector<uint32_t> tile_of;
@@ -238,7 +244,8 @@ class Context : public fj::Agent {
 // Frame source and the checks of every output
 class Bench : public fj::Agent {
  public:
-  Bench(Top& top, fj::Checker& checker, Rng rng) : top_(top), checker_(checker), rng_(rng) {}
+  Bench(Top& top, fj::Checker& checker, Rng rng, fj::AxiMem& memory)
+      : top_(top), checker_(checker), rng_(rng), memory_(memory) {}
   std::deque<Frame*> queue;    // offered, in order
   std::deque<Frame*> decided;  // waiting for keeps and feedback
   double decided_stall = 0.3;
@@ -274,6 +281,8 @@ class Bench : public fj::Agent {
       next_offer_++;
     }
     if (top_.decided_valid && top_.decided_ready) on_decided();
+    // tile_last is data of the keep, so it is checked for X only with keep_valid
+    if (top_.keep_valid && unknown) checker_.check(!unknown("keep_tile_last"), "keep_tile_last unknown with keep_valid");
     if (top_.keep_valid && top_.keep_ready) on_keep();
     if (top_.feedback_valid) on_feedback();
     if (top_.poison_valid) on_poison();
@@ -297,6 +306,7 @@ class Bench : public fj::Agent {
   uint64_t decisions = 0;
   uint64_t keeps = 0;
   uint64_t poisons = 0;
+  std::function<bool(const char*)> unknown;
 
  private:
   Frame* offered() { return next_offer_ < queue.size() ? queue[next_offer_] : nullptr; }
@@ -327,6 +337,9 @@ class Bench : public fj::Agent {
     checker_.check(top_.decided_clip == 0, "clip set");
     f->decided = true;
     decided.push_back(f);
+    // the second read starts after the decision, so an error set now hits it alone
+    if (f->late_error)
+      memory_.config().errors.push_back({f->record_addr[f->late_block], 16, fj::kAxiSlvErr, true, false});
   }
 
   size_t expected_keeps(const Frame& f) const { return f.status == kStatusOk ? f.blocks.size() : 0; }
@@ -346,10 +359,11 @@ class Bench : public fj::Agent {
                    "keep %zu: tile %u block %u, expected tile %u block %u", b, top_.keep_tile_index,
                    top_.keep_block_index, f->tile_of[b], f->index_of[b]);
     checker_.check(top_.keep_tile_last == f->tile_last[b], "keep %zu: tile_last %u", b, top_.keep_tile_last);
-    checker_.check(top_.keep_kept == static_cast<unsigned>(f->result.kept[b]),
+    const int expected = f->late_error && b >= f->late_block ? 0 : f->result.kept[b];
+    checker_.check(top_.keep_kept == static_cast<unsigned>(expected),
                    "frame seq %u block %zu (tile %u block %u, %zu passes): kept %u, expected %d", f->sequence, b,
-                   f->tile_of[b], f->index_of[b], f->blocks[b].passes.size(), top_.keep_kept, f->result.kept[b]);
-    if (top_.keep_kept != static_cast<unsigned>(f->result.kept[b]) && reported_++ < 3) {
+                   f->tile_of[b], f->index_of[b], f->blocks[b].passes.size(), top_.keep_kept, expected);
+    if (top_.keep_kept != static_cast<unsigned>(expected) && reported_++ < 3) {
       int64_t above = 0, at = 0;
       for (const model::RateGroup& g : f->result.groups) {
         if (model::slope_bin(g.slope) > f->result.cut_bin) above += g.cost;
@@ -378,10 +392,11 @@ class Bench : public fj::Agent {
     checker_.check(top_.feedback_channel == f->channel && top_.feedback_sequence == f->sequence,
                    "feedback of channel %u seq %u, expected %u %u", top_.feedback_channel, top_.feedback_sequence,
                    f->channel, f->sequence);
-    checker_.check(top_.feedback_status == f->status, "feedback status %u, expected %u", top_.feedback_status, f->status);
-    uint64_t coded = f->status == kStatusAxi ? 0 : static_cast<uint64_t>(f->fixed_bytes) + f->coded_bytes;
+    const unsigned status = f->late_error ? kStatusAxi : f->status;
+    checker_.check(top_.feedback_status == status, "feedback status %u, expected %u", top_.feedback_status, status);
+    uint64_t coded = status == kStatusAxi ? 0 : static_cast<uint64_t>(f->fixed_bytes) + f->coded_bytes;
     uint64_t final_bytes = 0;
-    if (f->status == kStatusOk) {
+    if (status == kStatusOk) {
       final_bytes = static_cast<uint64_t>(f->fixed_bytes) +
                     static_cast<uint64_t>((f->result.empty_units + f->result.used + 6) / 7);
       checker_.check(final_bytes <= f->config.budget(), "model: final bytes %" PRIu64 " above the budget", final_bytes);
@@ -397,13 +412,14 @@ class Bench : public fj::Agent {
   void on_poison() {
     ++poisons;
     Frame* f = decided.empty() ? nullptr : decided.back();
-    checker_.check(f != nullptr && f->read_error, "poison pulse for a frame without a read error");
+    checker_.check(f != nullptr && (f->read_error || f->late_error), "poison pulse for a frame without a read error");
     if (f) checker_.check(top_.poison_channel == f->channel && top_.poison_context == f->context, "poison of the wrong frame");
   }
 
   Top& top_;
   fj::Checker& checker_;
   Rng rng_;
+  fj::AxiMem& memory_;
   size_t next_offer_ = 0;
 };
 
@@ -550,7 +566,8 @@ int main(int argc, char** argv) {
   config.reorder_ids = true;
   fj::AxiMem memory(FJ_AXI_PORTS(top), sim.checker(), rng.fork(1), config);
   Context context(top, rng.fork(2));
-  Bench bench(top, sim.checker(), rng.fork(3));
+  Bench bench(top, sim.checker(), rng.fork(3), memory);
+  bench.unknown = [&sim](const char* port) { return sim.unknown(port); };
   Harness h{sim, memory, context, bench, rng.fork(4)};
   context.set_frames(&h.live);
   sim.add(context);
@@ -603,6 +620,11 @@ int main(int argc, char** argv) {
     Shape shape = random_shape(h.rng, false);
     shape.format = 1;
     shape.levels = 3;
+    while (block_count(shape) > 1500) {
+      shape = random_shape(h.rng, false);
+      shape.format = 1;
+      shape.levels = 3;
+    }
     for (int i = 0; i < 8; ++i) h.frame(shape, Fill::kFull, 0, true);
     if (!h.run("budget sweep")) return sim.finish();
   }
@@ -650,6 +672,18 @@ int main(int argc, char** argv) {
   h.frame(random_shape(h.rng, true), Fill::kFull, 0, true, false, true);
   h.frame(random_shape(h.rng, true), Fill::kFull, 0, true);
   if (!h.run("errors")) return sim.finish();
+
+  // A record read that fails in the second read only
+  {
+    const uint64_t poisons = bench.poisons;
+    Frame* f = h.frame(random_shape(h.rng, true), Fill::kFull, 1u << 30, false);
+    f->late_error = f->status == kStatusOk && !f->blocks.empty();
+    f->late_block = f->blocks.empty() ? 0 : h.rng.below(f->blocks.size());
+    h.frame(random_shape(h.rng, true), Fill::kFull, 0, true);
+    if (!h.run("error in the second read")) return sim.finish();
+    sim.check(bench.poisons == poisons + (f->late_error ? 1 : 0), "%" PRIu64 " poison pulses for an error in the second read",
+              bench.poisons - poisons);
+  }
 
   reset_phase(false);
 

@@ -3,7 +3,6 @@
 bind fj_rate fj_rate_chk u_rate_chk (
     .clk           (clk),
     .rst_n         (rst_n),
-    .coded_valid   (frame_coded.valid),
     .coded_ready   (frame_coded.ready),
     .decided_valid (frame_decided.valid),
     .decided_ready (frame_decided.ready),

@@ -6,7 +6,6 @@ module fj_rate_chk
     input logic clk,
     input logic rst_n,
 
-    input logic                          coded_valid,
     input logic                          coded_ready,
     input logic                          decided_valid,
     input logic                          decided_ready,
