@@ -132,6 +132,8 @@ module fj_sched_dispatch
   vtime_t       [  NumChannels-1:0]                   finish_charge_q;
   vtime_t       [  NumChannels-1:0]                   finish_q;
   logic         [  NumChannels-1:0]                   backlog_q;
+  logic         [  NumChannels-1:0]                   busy_q;
+  logic         [  NumChannels-1:0]                   below_floor;
   logic         [  NumChannels-1:0][  SlotIndexW-1:0] order_slot_q;
   logic         [  NumChannels-1:0][       WorkW-1:0] order_work_q;
   vtime_t       [  NumChannels-1:0]                   order_charge_q;
@@ -180,6 +182,9 @@ module fj_sched_dispatch
   vtime_t                                             catch_start_q;
   vtime_t                                             catch_amount_q;
   vtime_t                                             catch_sum_q;
+  vtime_t                                             keep_floor_q;
+  vtime_t                                             advance_floor_q;
+  vtime_t                                             catch_floor_q;
 
   // -------------------------------------------------------------------------
   // Slot grants
@@ -470,11 +475,29 @@ module fj_sched_dispatch
     end
   end
 
-  // A stage holds a channel's candidate only while the channel has stayed
-  // backlogged since the candidate was found, because an idle channel's
-  // virtual time may be raised under it
-  assign backlog_q = cand_valid_q;
+  // A channel with a block ready or in a coder is backlogged, even while it
+  // has no job ready between two jobs of a block
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy_q <= '0;
+    end else begin
+      for (int c = 0; c < NumChannels; c++) begin
+        busy_q[c] <= 1'b0;
+        for (int s = 0; s < NumSlots; s++) begin
+          if (owner_q[s] == channel_t'(c) && (state_q[s] == SLOT_READY || state_q[s] == SLOT_CODING))
+            busy_q[c] <= 1'b1;
+        end
+      end
+    end
+  end
 
+  assign backlog_q = cand_valid_q | busy_q;
+
+  // A stage holds a channel's candidate only while the channel has had one
+  // since the candidate was found, because the virtual time of a channel
+  // without one may be raised to the system virtual time under it. A raise
+  // to the floor under a held candidate leaves its finish time low by the
+  // raise, which only favours a channel that is far behind.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       charge_valid_q <= '0;
@@ -582,24 +605,34 @@ module fj_sched_dispatch
         issue_slot_q    <= order_slot_q[c];
         issue_work_q    <= order_work_q[c];
         issue_charge_q  <= order_charge_q[c];
-        issue_vtime_q   <= vtime_q[c];
+        issue_vtime_q   <= below_floor[c] ? keep_floor_q : vtime_q[c];
       end
     end
     issue_coder_q <= coder_pick;
   end
 
-  // Issue. The served channel's start advances by its charge, and channels
-  // with nothing to dispatch are raised to the system virtual time, so none
-  // of them can bank service while idle.
+  for (genvar c = 0; c < NumChannels; c++) begin : g_floor
+    assign below_floor[c] = vtime_before(vtime_q[c], keep_floor_q);
+  end
+
+  // Issue. The served channel's start, raised to the floor, advances by its
+  // charge. An idle channel is raised to the system virtual time, so it
+  // cannot bank service while idle. A backlogged channel keeps its start, also
+  // between two jobs of a block when the system virtual time may just have
+  // jumped to another channel's start, but it is raised to the floor one
+  // largest charge behind the system virtual time, so a coder that holds a
+  // job for long cannot let the lag grow.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       vtime_q <= '0;
     end else begin
       for (int c = 0; c < NumChannels; c++) begin
         if (issue_q && issue_channel_q == channel_t'(c)) begin
-          vtime_q[c] <= vtime_q[c] + issue_charge_q;
+          vtime_q[c] <= issue_vtime_q + issue_charge_q;
         end else if (!backlog_q[c] && vtime_before(vtime_q[c], system_q)) begin
           vtime_q[c] <= system_q;
+        end else if (below_floor[c]) begin
+          vtime_q[c] <= keep_floor_q;
         end
       end
     end
@@ -607,27 +640,37 @@ module fj_sched_dispatch
 
   // System virtual time: raised to the start served and advanced by the
   // served work over the weight sum, over three cycles so that each holds
-  // one multiply or one carry chain
+  // one multiply or one carry chain. The floor follows it exactly, one
+  // largest charge behind.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      advance_q <= 1'b0;
-      catch_q   <= 1'b0;
-      system_q  <= '0;
+      advance_q    <= 1'b0;
+      catch_q      <= 1'b0;
+      system_q     <= '0;
+      keep_floor_q <= '0 - VtimeW'(KeepBehind);
     end else begin
       advance_q <= issue_q;
       catch_q   <= advance_q;
       if (catch_q) begin
-        system_q <= vtime_before(system_q, catch_start_q) ? catch_sum_q : system_q + catch_amount_q;
+        if (vtime_before(system_q, catch_start_q)) begin
+          system_q     <= catch_sum_q;
+          keep_floor_q <= catch_floor_q;
+        end else begin
+          system_q     <= system_q + catch_amount_q;
+          keep_floor_q <= keep_floor_q + catch_amount_q;
+        end
       end
     end
   end
 
   always_ff @(posedge clk) begin
     advance_start_q  <= issue_vtime_q;
+    advance_floor_q  <= issue_vtime_q - VtimeW'(KeepBehind);
     advance_amount_q <= VtimeW'((issue_work_q * sum_recip) >> DispatchCostShift);
     catch_start_q    <= advance_start_q;
     catch_amount_q   <= advance_amount_q;
     catch_sum_q      <= advance_start_q + advance_amount_q;
+    catch_floor_q    <= advance_floor_q + advance_amount_q;
   end
 
   // Current job of the issued slot

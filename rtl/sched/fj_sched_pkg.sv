@@ -44,11 +44,15 @@ package fj_sched_pkg;
 
   // Lag bounds of dispatch, in virtual time. A channel's start is never more
   // than two largest charges (65535 work at weight 1) ahead of the system
-  // virtual time, nor more than two behind it; one of the charges ahead is
-  // the charge just served, while the system virtual time catches up.
+  // virtual time, nor more than two behind it. One of the charges ahead is
+  // the charge just served, while the system virtual time catches up. Behind,
+  // one is the credit a backlogged channel keeps, and the other is the most
+  // that one catch-up can move the system virtual time past the floor.
   localparam int unsigned MaxCharge = ((2 ** WorkW - 1) * (2 ** (RecipW - 1))) >> DispatchCostShift;
   localparam int unsigned LagAhead = 2 * MaxCharge;
   localparam int unsigned LagBehind = 2 * MaxCharge;
+  // Credit a channel keeps between two jobs of a block
+  localparam int unsigned KeepBehind = MaxCharge;
   // Cycles a channel sits out after it wins, while its next candidate comes
   // through the dispatch pipeline
   localparam int unsigned DispatchHold = 5;

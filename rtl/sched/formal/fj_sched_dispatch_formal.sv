@@ -36,8 +36,9 @@ module fj_sched_dispatch_formal
 );
 
   // The proofs are stated for this size only
-  if (NumChannels != 2 || NumSlots != 6 || NumCoders != 2 || MaxJobs != 2 || WorkW != 2 ||
-      RecipW != 4 || VtimeW != 8 || DispatchCostShift != 0)
+  if (NumChannels != 2 || NumSlots != 6 || NumCoders != 2 || MaxJobs != 2 ||
+      WorkW != (ProveLag ? 1 : 2) || RecipW != 4 || VtimeW != (ProveLag ? 6 : 8) ||
+      DispatchCostShift != 0)
   begin : g_size
     $error("formal harness expects the small package");
   end
@@ -449,13 +450,101 @@ module fj_sched_dispatch_formal
 
   // -------------------------------------------------------------------------
   // Lag: every channel's virtual start stays within LagAhead past the system
-  // virtual time and within LagBehind before it, modulo the counter width
+  // virtual time and within LagBehind before it, modulo the counter width.
+  // The lag proof runs with one-unit jobs, so a charge is the reciprocal of
+  // the weight and an advance that of the weight sum. The lemmas below follow
+  // a served job through issue, advance and catch-up, and make the bound
+  // inductive.
 
-  for (genvar c = 0; c < NumChannels; c++) begin : g_lag
-    always_comb begin
-      if (checking && ProveLag) begin
+  channel_t advance_channel_q;
+  channel_t catch_channel_q;
+
+  always_ff @(posedge clk) begin
+    advance_channel_q <= u_dut.issue_channel_q;
+    catch_channel_q   <= advance_channel_q;
+  end
+
+  logic [NumChannels-1:0] pending;
+  vtime_t floor_gap;
+  assign floor_gap = VtimeW'(KeepBehind + MaxCharge);
+
+  for (genvar c = 0; c < NumChannels; c++) begin : g_pending
+    assign pending[c] = (u_dut.issue_q && u_dut.issue_channel_q == channel_t'(c)) ||
+        (u_dut.advance_q && advance_channel_q == channel_t'(c)) ||
+        (u_dut.catch_q && catch_channel_q == channel_t'(c));
+  end
+
+  // Start of a served job, and the start of its channel after it
+  function automatic logic served_start(input vtime_t start, input vtime_t system,
+                                        input vtime_t channel_start, input vtime_t charge,
+                                        input vtime_t amount, input vtime_t behind);
+    served_start = vtime_within(start, system, charge - amount) &&
+        vtime_within(system, start, behind) &&
+        (channel_start == start + charge || !vtime_before(system, channel_start));
+  endfunction
+
+  always_comb begin
+    if (checking && ProveLag) begin
+      assert (u_dut.keep_floor_q == u_dut.system_q - VtimeW'(KeepBehind));
+
+      for (int c = 0; c < NumChannels; c++) begin
         assert (vtime_within(u_dut.vtime_q[c], u_dut.system_q, VtimeW'(LagAhead)));
         assert (vtime_within(u_dut.system_q, u_dut.vtime_q[c], VtimeW'(LagBehind)));
+
+        // a channel with no job in flight is at most one charge less one
+        // advance ahead
+        if (!pending[c])
+          assert (vtime_within(u_dut.vtime_q[c], u_dut.system_q, VtimeW'(recip[c] - sum_recip)));
+
+        // the pipeline carries charges of one unit of work
+        if (u_dut.charge_valid_q[c]) assert (u_dut.charge_q[c] == VtimeW'(recip[c]));
+        if (u_dut.finish_valid_q[c]) assert (u_dut.finish_charge_q[c] == VtimeW'(recip[c]));
+        if (u_dut.started_q[c])
+          assert (u_dut.order_charge_q[c] == VtimeW'(recip[c]) && u_dut.order_work_q[c] == 1'b1);
+      end
+
+      // issue: the channel still holds the start that was served, and a
+      // catch-up in this cycle is the only one since the decision
+      if (u_dut.issue_q) begin
+        assert (u_dut.issue_charge_q == VtimeW'(recip[u_dut.issue_channel_q]) &&
+                u_dut.issue_work_q == 1'b1 &&
+                u_dut.mask_q[u_dut.issue_channel_q] == 3'(DispatchHold) &&
+                u_dut.vtime_q[u_dut.issue_channel_q] == u_dut.issue_vtime_q &&
+                vtime_within(
+            u_dut.issue_vtime_q, u_dut.system_q, VtimeW'(recip[u_dut.issue_channel_q] - sum_recip)
+        ));
+        if (u_dut.catch_q)
+          assert (vtime_within(u_dut.system_q, u_dut.issue_vtime_q, VtimeW'(KeepBehind)));
+          else assert (vtime_within(u_dut.system_q, u_dut.issue_vtime_q, floor_gap));
+      end
+
+      if (u_dut.advance_q) begin
+        assert (u_dut.mask_q[advance_channel_q] == 3'(DispatchHold - 1) &&
+                u_dut.advance_amount_q == VtimeW'(sum_recip) &&
+                u_dut.advance_floor_q == u_dut.advance_start_q - VtimeW'(KeepBehind) &&
+                served_start(
+            u_dut.advance_start_q,
+            u_dut.system_q,
+            u_dut.vtime_q[advance_channel_q],
+            VtimeW'(recip[advance_channel_q]),
+            VtimeW'(sum_recip),
+            u_dut.catch_q ? VtimeW'(KeepBehind) : floor_gap
+        ));
+      end
+
+      if (u_dut.catch_q) begin
+        assert (u_dut.mask_q[catch_channel_q] == 3'(DispatchHold - 2) &&
+                u_dut.catch_amount_q == VtimeW'(sum_recip) &&
+                u_dut.catch_sum_q == u_dut.catch_start_q + VtimeW'(sum_recip) &&
+                u_dut.catch_floor_q == u_dut.catch_sum_q - VtimeW'(KeepBehind) &&
+                served_start(
+            u_dut.catch_start_q,
+            u_dut.system_q,
+            u_dut.vtime_q[catch_channel_q],
+            VtimeW'(recip[catch_channel_q]),
+            VtimeW'(sum_recip),
+            floor_gap
+        ));
       end
     end
   end

@@ -20,6 +20,7 @@ module fj_sched_dispatch_chk
     input logic                                             block_accept,
     input block_ready_t                                     block_data,
     input logic                                             issue_q,
+    input channel_t                                         issue_channel_q,
     input logic         [      SlotW-1:0]                   issue_slot_q,
     input logic         [     CoderW-1:0]                   issue_coder_q,
     input logic         [  NumCoders-1:0]                   coder_busy_q,
@@ -34,6 +35,7 @@ module fj_sched_dispatch_chk
     input logic         [NumChannels-1:0]                   contender,
     input logic         [NumChannels-1:0]                   eligible,
     input logic         [NumChannels-1:0]                   winner,
+    input logic         [NumChannels-1:0]                   backlog_q,
     input vtime_t       [NumChannels-1:0]                   vtime_q,
     input vtime_t       [NumChannels-1:0]                   finish_q,
     input vtime_t                                           system_q
@@ -199,6 +201,60 @@ module fj_sched_dispatch_chk
         system_q, vtime_q[c], VtimeW'(LagBehind)
     ))
     else $error("%m: channel %0d starts at %0d, system virtual time %0d", c, vtime_q[c], system_q);
+  end
+
+  // Idle and backlogged channels. A channel with a block ready or in a coder
+  // is backlogged, and an unserved backlogged channel keeps its start unless
+  // it is more than KeepBehind behind the system virtual time. An idle one is
+  // raised to the system virtual time. The cycle before is kept in registers
+  // cleared by reset, so that no check spans a reset.
+  for (genvar c = 0; c < NumChannels; c++) begin : g_backlog
+    logic   holds_block;
+    logic   served;
+    logic   held_q;
+    logic   keeps_q;
+    logic   idle_q;
+    vtime_t start_q;
+    vtime_t system_before_q;
+
+    always_comb begin
+      holds_block = 1'b0;
+      for (int s = 0; s < NumSlots; s++) begin
+        holds_block |= owner_q[s] == channel_t'(c) &&
+            (state_q[s] == SLOT_READY || state_q[s] == SLOT_CODING);
+      end
+    end
+    assign served = issue_q && issue_channel_q == channel_t'(c);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        held_q  <= 1'b0;
+        keeps_q <= 1'b0;
+        idle_q  <= 1'b0;
+      end else begin
+        held_q <= holds_block;
+        keeps_q <= backlog_q[c] && !served && !vtime_before(
+            vtime_q[c], system_q - VtimeW'(KeepBehind)
+        );
+        idle_q <= !backlog_q[c] && !served;
+      end
+      start_q         <= vtime_q[c];
+      system_before_q <= system_q;
+    end
+
+    a_block_backlogged :
+    assert property (@(posedge clk) disable iff (!rst_n) held_q |-> backlog_q[c])
+    else $error("%m: channel %0d holds a block but is not backlogged", c);
+
+    a_backlog_keeps_start :
+    assert property (@(posedge clk) disable iff (!rst_n) keeps_q |-> vtime_q[c] == start_q)
+    else $error("%m: backlogged channel %0d lost its start %0d", c, start_q);
+
+    a_idle_raised :
+    assert property (@(posedge clk) disable iff (!rst_n) idle_q |-> !vtime_before(
+        vtime_q[c], system_before_q
+    ))
+    else $error("%m: idle channel %0d starts at %0d, behind %0d", c, vtime_q[c], system_before_q);
   end
 
   // WF2Q+ decision: the winner's start is not ahead of the system virtual
