@@ -670,11 +670,10 @@ whose kept bit is clear, and never more than the record's pass count. Pass k
 and its distortion is S(k) times 4 to the power p(k). Every length is at
 least 1, because a pass with no decision is still the two bytes 0xFF 0x7F.
 Frame order takes the tiles in raster order and the blocks of a tile in
-geometric block order. In
-the formulas below n is the layer count, Z the block's zero bit planes from
-its record, and T the number of levels of the tag trees of the block's
-precinct band, which is 1 + ceil(log2 m) for a band whose block grid in the
-precinct is m blocks on its longer side.
+geometric block order. In the formulas below n is the layer count, Z the
+block's zero bit planes from its record, and T the number of levels of the
+tag trees of the block's precinct band, which is 1 + ceil(log2 m) for a band
+whose block grid in the precinct is m blocks on its longer side.
 
 1. The allotment is ``A = 7 (B - F) - E`` units. F is the fixed cost in
    bytes: SOC, SIZ, COD and QCD as written, EOC, SOT and SOD for each tile,
