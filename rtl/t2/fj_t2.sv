@@ -77,7 +77,10 @@ module fj_t2
   logic          [                NumFetches-1:0][  AxiDataW-1:0] beat_data;
   logic                                                           grant_valid;
   logic          [                NumFetches-1:0]                 grant;
+  // The one-hot grant selects the request; the index is not needed
+  // verilator lint_off UNUSEDSIGNAL
   logic          [                           1:0]                 grant_index;
+  // verilator lint_on UNUSEDSIGNAL
 
   // Header path
   logic                                                           meta_in_valid;
@@ -437,10 +440,20 @@ module fj_t2
   );
 
   assign mem_rd.ar_valid = grant_valid;
-  assign mem_rd.ar_addr  = ar_addr[grant_index];
-  assign mem_rd.ar_len   = ar_len[grant_index];
-  assign mem_rd.ar_tag   = ar_tag[grant_index];
-  assign mem_rd.r_ready  = rst_n;
+  // Request of the granted fetch, selected by the one-hot grant
+  always_comb begin
+    mem_rd.ar_addr = '0;
+    mem_rd.ar_len  = '0;
+    mem_rd.ar_tag  = '0;
+    for (int f = 0; f < NumFetches; f++) begin
+      if (grant[f]) begin
+        mem_rd.ar_addr = mem_rd.ar_addr | ar_addr[f];
+        mem_rd.ar_len  = mem_rd.ar_len | ar_len[f];
+        mem_rd.ar_tag  = mem_rd.ar_tag | ar_tag[f];
+      end
+    end
+  end
+  assign mem_rd.r_ready = rst_n;
 
   // Chunks out
   fj_t2_emit u_emit (

@@ -47,6 +47,10 @@ module fj_t2_emit
       next.data = body.data;
       next.count = body.count;
     end
+    // Bytes past the count are sent as zero
+    for (int i = 0; i < BeatBytes; i++) begin
+      if (ChunkCountW'(i) >= next.count) next.data[i] = '0;
+    end
   end
 
   always_ff @(posedge clk) begin

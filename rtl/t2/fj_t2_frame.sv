@@ -62,65 +62,68 @@ module fj_t2_frame
     LOOP_COMPONENT  = 2'd2
   } loop_e;
 
-  frame_state_e                                     state_q;
+  frame_state_e                                       state_q;
   // The tile count follows from the geometry
   // verilator lint_off UNUSEDSIGNAL
-  frame_decision_t                                  decided_q;
+  frame_decision_t                                    decided_q;
   // verilator lint_on UNUSEDSIGNAL
-  logic            [              2:0]              issue_q;
-  logic            [              2:0]              receive_q;
-  logic            [             31:0]              format_word_q;
-  logic            [       CoordW-1:0]              frame_width_q;
-  logic            [       CoordW-1:0]              frame_height_q;
-  logic            [   TileWidthW-1:0]              tile_width_q;
-  logic            [  TileHeightW-1:0]              tile_height_q;
-  logic            [             11:0]              image_x_q;
-  logic            [             11:0]              image_y_q;
-  logic            [             11:0]              tile_x_q;
-  logic            [             11:0]              tile_y_q;
-  format_e                                          format;
-  logic            [       LevelW-1:0]              levels;
-  logic                                             block_32;
-  logic            [       LayerW-1:0]              last_layer;
-  logic            [              2:0]              order;
+  logic            [              2:0]                issue_q;
+  logic            [              2:0]                receive_q;
+  logic            [             31:0]                format_word_q;
+  logic            [       CoordW-1:0]                frame_width_q;
+  logic            [       CoordW-1:0]                frame_height_q;
+  logic            [   TileWidthW-1:0]                tile_width_q;
+  logic            [  TileHeightW-1:0]                tile_height_q;
+  logic            [             11:0]                image_x_q;
+  logic            [             11:0]                image_y_q;
+  logic            [             11:0]                tile_x_q;
+  logic            [             11:0]                tile_y_q;
+  format_e                                            format;
+  logic            [       LevelW-1:0]                levels;
+  logic                                               block_32;
+  logic            [       LayerW-1:0]                last_layer;
+  logic            [              2:0]                order;
 
   // Tile walk
-  logic            [        GridW-1:0]              image_x1;
-  logic            [        GridW-1:0]              image_y1;
-  logic            [        GridW-1:0]              column_q;
-  logic            [        GridW-1:0]              row_q;
-  logic            [        GridW-1:0]              column_end;
-  logic            [        GridW-1:0]              row_end;
-  logic            [       CoordW-1:0]              tx0_q;
-  logic            [       CoordW-1:0]              ty0_q;
-  logic            [       CoordW-1:0]              tx1_q;
-  logic            [       CoordW-1:0]              ty1_q;
-  logic                                             column_last_q;
-  logic                                             row_last_q;
-  logic            [   TileIndexW-1:0]              tile_index_q;
-  addr_t                                            tile_base_q;
-  logic                                             keep_select_q;
-  logic [1:0] keep_busy_q;
+  logic            [        GridW-1:0]                image_x1;
+  logic            [        GridW-1:0]                image_y1;
+  logic            [        GridW-1:0]                column_q;
+  logic            [        GridW-1:0]                row_q;
+  logic            [        GridW-1:0]                column_end;
+  logic            [        GridW-1:0]                row_end;
+  logic            [       CoordW-1:0]                tx0_q;
+  logic            [       CoordW-1:0]                ty0_q;
+  logic            [       CoordW-1:0]                tx1_q;
+  logic            [       CoordW-1:0]                ty1_q;
+  logic                                               column_last_q;
+  logic                                               row_last_q;
+  logic            [   TileIndexW-1:0]                tile_index_q;
+  addr_t                                              tile_base_q;
+  logic                                               keep_select_q;
+  logic            [              1:0]                keep_busy_q;
+  band_grid_t      [2**SubbandIdW-1:0]                grid_table;
+  logic            [2**ComponentW-1:0][2**LevelW-1:0] used_table;
+  addr_t                                              tile_area_q;
 
   // Tile geometry
-  logic                                             geometry_start;
-  logic                                             geometry_done;
-  band_grid_t      [NumSubbandIds-1:0]              grids;
-  logic            [NumComponents-1:0][MaxLevels:0] resolution_used;
-  logic            [     TileBlockW:0]              tile_blocks;
+  logic                                               geometry_start;
+  logic                                               geometry_done;
+  band_grid_t      [NumSubbandIds-1:0]                grids;
+  logic            [NumComponents-1:0][  MaxLevels:0] resolution_used;
+  logic            [     TileBlockW:0]                tile_blocks;
 
   // Packet loops, outer first
-  logic            [              2:0][        2:0] loop_q;
-  loop_e           [              2:0]              loop_kind;
-  logic            [              2:0][        2:0] loop_limit;
-  logic            [              2:0]              loop_end;
-  logic            [       LayerW-1:0]              layer;
-  logic            [       LevelW-1:0]              resolution;
-  logic            [   ComponentW-1:0]              component;
-  logic                                             packets_done;
-  logic                                             packet_used;
-  logic                                             item_fire;
-  logic            [   SubbandIdW-1:0]              first_subband;
+  logic            [              2:0][          2:0] loop_q;
+  loop_e           [              2:0]                loop_kind;
+  logic            [              2:0][          2:0] loop_limit;
+  logic            [              2:0]                loop_end;
+  logic            [       LayerW-1:0]                layer;
+  logic            [       LevelW-1:0]                resolution;
+  logic            [   ComponentW-1:0]                component;
+  logic                                               packets_done;
+  logic                                               packet_used;
+  logic                                               item_fire;
+  logic            [   SubbandIdW-1:0]                first_subband;
 
   assign item_fire = item_valid && item_ready;
 
@@ -150,7 +153,8 @@ module fj_t2_frame
         F_GRID: state_q <= F_TILE;
         F_TILE: state_q <= F_GEOMETRY;
         F_GEOMETRY: if (geometry_done) state_q <= F_KEEP;
-        F_KEEP: if (keep_full[keep_select_q] && !keep_busy_q[keep_select_q]) state_q <= F_TILE_START;
+        F_KEEP:
+        if (keep_full[keep_select_q] && !keep_busy_q[keep_select_q]) state_q <= F_TILE_START;
         F_TILE_START: if (item_fire) state_q <= F_PACKETS;
         F_PACKETS: if (packets_done && (!packet_used || item_fire)) state_q <= F_TILE_END;
         F_TILE_END: begin
@@ -221,7 +225,7 @@ module fj_t2_frame
       tile_base_q  <= decided_q.coded_base;
     end else if (state_q == F_TILE_END && item_fire) begin
       tile_index_q <= tile_index_q + 1'b1;
-      tile_base_q  <= tile_base_q + tile_bytes(tile_blocks, block_32);
+      tile_base_q  <= tile_base_q + tile_area_q;
       if (column_last_q) begin
         column_q <= GridW'(tile_x_q);
         row_q    <= row_end;
@@ -259,6 +263,11 @@ module fj_t2_frame
         end
       end
     end
+  end
+
+  // The tile's area is ready long before the tile ends, and keeps the base update to one add
+  always_ff @(posedge clk) begin
+    if (state_q == F_KEEP) tile_area_q <= tile_bytes(tile_blocks, block_32);
   end
 
   assign geometry_start = state_q == F_TILE;
@@ -308,9 +317,19 @@ module fj_t2_frame
     end
   end
 
+  // Tables padded to the range of their indices
+  always_comb begin
+    grid_table = '0;
+    used_table = '0;
+    for (int i = 0; i < NumSubbandIds; i++) grid_table[i] = grids[i];
+    for (int c = 0; c < NumComponents; c++) begin
+      for (int r = 0; r <= MaxLevels; r++) used_table[c][r] = resolution_used[c][r];
+    end
+  end
+
   // loop_q[2] is the outer loop, loop_q[0] the inner one
   assign packets_done = loop_end == 3'b111;
-  assign packet_used  = resolution_used[component][resolution];
+  assign packet_used  = used_table[component][resolution];
 
   always_ff @(posedge clk) begin
     if (state_q == F_TILE_START) begin
@@ -349,12 +368,13 @@ module fj_t2_frame
     item.tile_base = tile_base_q;
     item.band_count = resolution == '0 ? 2'd1 : 2'd3;
     for (int b = 0; b < NumBands; b++) begin
-      item.bands[b] = grids[first_subband+SubbandIdW'(b)];
+      item.bands[b] = grid_table[first_subband+SubbandIdW'(b)];
     end
     case (state_q)
       F_START: begin
-        item_valid = 1'b1;
-        item.kind  = ITEM_FRAME_START;
+        item_valid      = 1'b1;
+        item.kind       = ITEM_FRAME_START;
+        item.tile_index = '0;
       end
       F_TILE_START: begin
         item_valid = 1'b1;
@@ -371,8 +391,9 @@ module fj_t2_frame
         item.kind    = ITEM_TILE_END;
       end
       F_END: begin
-        item_valid = 1'b1;
-        item.kind  = ITEM_FRAME_END;
+        item_valid      = 1'b1;
+        item.kind       = ITEM_FRAME_END;
+        item.tile_index = '0;
       end
       default: ;
     endcase

@@ -156,7 +156,7 @@ module fj_t2_header_build
 
   assign new_passes = now_q - before_q;
   assign included_before = first_layer_q < InclusionW'(packet_q.layer);
-  assign walk_levels = band_levels[meta_q.band];
+  assign walk_levels = band_levels[band_index(meta_q.band)];
 
   // Last layer before this one in which the precinct sent passes, plus one
   always_comb begin
@@ -343,7 +343,7 @@ module fj_t2_header_build
       lblock_before_q   <= lblock_before_next;
       needed_q          <= needed_next;
       for (int half = 0; half < 2; half++) begin
-        if (pass_new[half]) lengths_q[pass_slot[half]] <= pass_length[half];
+        if (pass_new[half]) lengths_q[pass_index(pass_slot[half])] <= pass_length[half];
       end
     end
   end
@@ -429,7 +429,7 @@ module fj_t2_header_build
       B_LENGTHS: begin
         own_run_valid = 1'b1;
         run_count = BitCountW'(lblock_new_q);
-        run_value = BitChunkW'(lengths_q[length_index_q]);
+        run_value = BitChunkW'(lengths_q[pass_index(length_index_q)]);
       end
       B_FLUSH: begin
         own_run_valid = 1'b1;

@@ -79,8 +79,11 @@ module fj_t2_header_issue
     end
   end
 
-  assign band_last = x_q == item_q.bands[band_q].columns - 1'b1 &&
-      y_q == RowW'(item_q.bands[band_q].rows - 1'b1);
+  assign band_last = x_q == item_q.bands[band_index(
+      band_q
+  )].columns - 1'b1 && y_q == RowW'(item_q.bands[band_index(
+      band_q
+  )].rows - 1'b1);
   assign block_last = band_last && !next_band_found;
 
   // Walk
@@ -141,7 +144,7 @@ module fj_t2_header_issue
       band_q  <= first_band;
       x_q     <= '0;
       y_q     <= '0;
-      block_q <= item_q.bands[first_band].first;
+      block_q <= item_q.bands[band_index(first_band)].first;
     end else if ((state_q == I_FIRST && command_ready && meta_ready && !(code_q && kept_q != '0)) ||
                  (state_q == I_PASSES && command_ready)) begin
       block_q <= block_q + 1'b1;
@@ -149,7 +152,7 @@ module fj_t2_header_issue
         band_q <= next_band;
         x_q    <= '0;
         y_q    <= '0;
-      end else if (x_q == item_q.bands[band_q].columns - 1'b1) begin
+      end else if (x_q == item_q.bands[band_index(band_q)].columns - 1'b1) begin
         x_q <= '0;
         y_q <= y_q + 1'b1;
       end else begin

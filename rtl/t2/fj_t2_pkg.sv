@@ -157,6 +157,15 @@ package fj_t2_pkg;
     layer_cumulative = count < kept ? count : kept;
   endfunction
 
+  // Index clamps, so that an index the design never uses cannot read past an array
+  function automatic logic [1:0] band_index(input logic [1:0] band);
+    band_index = band > 2'(NumBands - 1) ? 2'(NumBands - 1) : band;
+  endfunction
+
+  function automatic logic [PassW-1:0] pass_index(input logic [PassW-1:0] pass);
+    pass_index = pass > PassW'(MaxPasses - 1) ? PassW'(MaxPasses - 1) : pass;
+  endfunction
+
   // Bits of a pass length, at least one
   function automatic logic [LengthBitsW-1:0] length_bits(input logic [PassLengthW-1:0] length);
     length_bits = LengthBitsW'(1);

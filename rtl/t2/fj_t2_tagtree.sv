@@ -97,17 +97,17 @@ module fj_t2_tagtree
       setup_base_q   <= '0;
     end else if (setup_busy_q) begin
       if (!setup_band_empty) begin
-        level_base_q[setup_band_q][setup_level_q[TreeLevelW-1:0]] <= setup_base_q;
-        level_width_q[setup_band_q][setup_level_q[TreeLevelW-1:0]] <= setup_width_q;
+        level_base_q[band_index(setup_band_q)][setup_level_q[TreeLevelW-1:0]] <= setup_base_q;
+        level_width_q[band_index(setup_band_q)][setup_level_q[TreeLevelW-1:0]] <= setup_width_q;
         setup_base_q <= setup_base_q + NodeAddrW'(setup_width_q * setup_height_q);
       end
       if (setup_band_empty || setup_top) begin
-        levels_q[setup_band_q] <= setup_band_empty ? '0 : 4'(setup_level_q + 1'b1);
+        levels_q[band_index(setup_band_q)] <= setup_band_empty ? '0 : 4'(setup_level_q + 1'b1);
         if (setup_band_q != 2'(NumBands - 1)) begin
           setup_band_q   <= setup_band_q + 1'b1;
           setup_level_q  <= '0;
-          setup_width_q  <= columns_q[setup_band_q+1'b1];
-          setup_height_q <= rows_q[setup_band_q+1'b1];
+          setup_width_q  <= columns_q[band_index(setup_band_q+1'b1)];
+          setup_height_q <= rows_q[band_index(setup_band_q+1'b1)];
         end
       end else begin
         setup_level_q  <= setup_level_q + 1'b1;
@@ -128,8 +128,11 @@ module fj_t2_tagtree
 
   assign node_x = op_x >> op_level;
   assign node_y = op_y >> op_level;
-  assign node_addr = level_base_q[op_band][op_level] +
-      NodeAddrW'(node_y * level_width_q[op_band][op_level]) + NodeAddrW'(node_x);
+  assign node_addr = level_base_q[band_index(
+      op_band
+  )][op_level] + NodeAddrW'(node_y * level_width_q[band_index(
+      op_band
+  )][op_level]) + NodeAddrW'(node_x);
   assign level_mask = ColumnW'((ColumnW'(1) << op_level) - 1'b1);
   assign first_touch = (op_x & level_mask) == '0 && (RowW'(op_y) & RowW'(level_mask)) == '0;
 

@@ -58,6 +58,7 @@ module fj_t2_tb
     output logic [AxiAddrW-1:0] segment_address,
     output logic [AxiAddrW-1:0] segment_length,
     output logic                segment_packet_end,
+    output logic                header_busy,
 
     // poison reports
     output logic                poison_valid,
@@ -157,6 +158,7 @@ module fj_t2_tb
   assign segment_address = u_t2.segment.address;
   assign segment_length = u_t2.segment.length;
   assign segment_packet_end = u_t2.segment.packet_end;
+  assign header_busy = u_t2.meta_valid || !u_t2.meta_ready;
 
   assign poison_valid = poison.valid;
   assign poison_channel = poison.data.channel;

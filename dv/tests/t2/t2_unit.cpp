@@ -218,6 +218,7 @@ class Sink : public fj::Agent {
   uint64_t first_data_cycle = 0;
   uint64_t last_data_cycle = 0;
   uint64_t data_bytes = 0;
+  uint64_t header_busy_cycles = 0;
   bool trace = false;
 
   void reset() override {
@@ -257,6 +258,7 @@ class Sink : public fj::Agent {
       last_poison_channel = top_.poison_channel;
       last_poison_context = top_.poison_context;
     }
+    if (top_.header_busy) ++header_busy_cycles;
     if (!(top_.chunk_valid && top_.chunk_ready)) return;
     Chunk chunk;
     chunk.kind = top_.chunk_kind;
@@ -357,6 +359,17 @@ class Bench {
     config.set_tile_offset(shape.tile_x, shape.tile_y);
     config.set_budget(shape.budget);
     const model::EncodedFrame encoded = model::encode_frame(planes(config), config);
+    if (encoded.status == model::FrameStatus::kBudget) {
+      // rate control drops such a frame, so it comes without kept counts
+      auto frame = std::make_unique<FrameCase>();
+      frame->name = name + "_budget";
+      frame->status = kStatusBudget;
+      frame->channel = channel;
+      frame->context = context;
+      frame->tiles = static_cast<unsigned>(encoded.params.image.tile_count());
+      frame->coded_base = static_cast<uint32_t>(next_base_);
+      return frame;
+    }
     if (encoded.status != model::FrameStatus::kOk) {
       sim_.error("case %s: the model gives status %d (%s)", name.c_str(), static_cast<int>(encoded.status),
                  encoded.reason.c_str());
@@ -841,6 +854,7 @@ int main(int argc, char** argv) {
     traffic(memory, source, sink, 0.0, 100);
     s.width = 256; s.height = 128; s.tile_width = 256; s.tile_height = 128; s.levels = 5;
     sink.data_bytes = 0;
+    sink.header_busy_cycles = 0;
     const uint64_t start = sim.cycle();
     const FrameCase* speed = make("throughput", s, 3, 1);
     if (speed) {
@@ -851,6 +865,8 @@ int main(int argc, char** argv) {
                   " bytes in %" PRIu64 " cycles of output (%.2f bytes per cycle)\n",
                   speed->blocks, cycles, static_cast<double>(cycles) / static_cast<double>(speed->blocks),
                   sink.data_bytes, data_cycles, static_cast<double>(sink.data_bytes) / static_cast<double>(data_cycles));
+      std::printf("throughput: header builder busy %" PRIu64 " cycles, %.1f per block\n", sink.header_busy_cycles,
+                  static_cast<double>(sink.header_busy_cycles) / static_cast<double>(speed->blocks));
     }
   }
 

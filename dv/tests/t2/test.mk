@@ -1,25 +1,13 @@
 # fj_t2 on fj_mem against the packet model: tile bytes and framing for every order and layer count,
-# jobs, trimming, refused frames, drops, read errors and resets. t2_short runs the short case alone
-# (+short=1) in every simulator.
-T2_UNIT_CPP := dv/tests/t2/t2_unit.cpp dv/harness/axi_mem.cpp dv/model/fj_model_encoder.cpp \
+# jobs, trimming, refused frames, ring drops, read errors and resets, and the throughput figures.
+# The four-state runs take the short case (+short=1).
+TESTS += t2_unit
+t2_unit_TOP    := fj_t2_tb
+t2_unit_F      := dv/tests/t2/tb.f
+t2_unit_CPP    := dv/tests/t2/t2_unit.cpp dv/harness/axi_mem.cpp dv/model/fj_model_encoder.cpp \
   dv/model/fj_model_t2.cpp dv/model/fj_model_codestream.cpp dv/model/fj_model_rate.cpp \
   dv/model/fj_model_frame.cpp dv/model/fj_model_ingest.cpp dv/model/fj_model_dwt.cpp \
   dv/model/fj_model_spill.cpp dv/model/fj_model_t1.cpp dv/model/fj_model_mq.cpp
-
-TESTS += t2_unit
-t2_unit_TOP        := fj_t2_tb
-t2_unit_F          := dv/tests/t2/tb.f
-t2_unit_CPP        := $(T2_UNIT_CPP)
-t2_unit_SEEDS      := 1 2 3
-t2_unit_CYCLES     := 20000000
-t2_unit_ARGS       :=
-t2_unit_SIMULATORS := verilator
-
-TESTS += t2_short
-t2_short_TOP      := fj_t2_tb
-t2_short_F        := dv/tests/t2/tb.f
-t2_short_CPP      := $(T2_UNIT_CPP)
-t2_short_BUILD_AS := t2_unit
-t2_short_SEEDS    := 1
-t2_short_CYCLES   := 200000
-t2_short_ARGS     := +short=1
+t2_unit_SEEDS  := 1 2 3
+t2_unit_CYCLES := 20000000
+t2_unit_FOURSTATE_CYCLES := 200000
