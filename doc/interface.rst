@@ -877,8 +877,9 @@ Errors
      - write answered SLVERR, nothing queued
    * - unsupported configuration at frame start (a field outside its range,
        colour transform without three 4:4:4 components, RCT with the 9/7 or
-       ICT with the 5/3, tile or frame size out of range, zero weight), or a
-       scratch ring smaller than needed
+       ICT with the 5/3, tile or frame size out of range, zero weight, fewer
+       than two guard bits with the 5/3, or a precinct exponent below 15 at a
+       resolution in use), or a scratch ring smaller than needed
      - frame rejected, nothing written, status CONFIG
    * - budget below the fixed costs
      - frame dropped before any byte, status BUDGET

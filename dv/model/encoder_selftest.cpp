@@ -1,6 +1,7 @@
 // Self-checks of the whole-frame encoder model against ffmpeg and the invariants
 #include <unistd.h>
 
+#include <algorithm>
 #include <chrono>
 #include <cstdio>
 #include <cstdlib>
@@ -290,6 +291,50 @@ struct Runner {
   }
 };
 
+// allot_frame on random blocks: every block keeps a whole number of groups, and the kept
+// groups cost exactly the units counted, never more than the allotment
+void rate_probe(std::mt19937_64& rng, int frames) {
+  auto draw = [&](int64_t low, int64_t high) { return std::uniform_int_distribution<int64_t>(low, high)(rng); };
+  for (int f = 0; f < frames; ++f) {
+    std::vector<RateBlock> blocks(static_cast<size_t>(draw(1, 6)));
+    for (RateBlock& block : blocks) {
+      block.zero_planes = static_cast<int>(draw(0, 8));
+      block.tree_levels = static_cast<int>(draw(1, 4));
+      block.first_of_precinct = draw(0, 3) == 0;
+      const int planes = static_cast<int>(draw(0, 6));
+      for (int k = 0; k < (planes ? 3 * planes - 2 : 0); ++k) {
+        const int plane = planes - 1 - (k + 2) / 3;
+        block.passes.push_back(RatePass{static_cast<uint32_t>(draw(0, 400)), draw(-50, 20000), plane});
+      }
+    }
+    const int layers = static_cast<int>(draw(1, 4));
+    int64_t full = 0;
+    for (size_t b = 0; b < blocks.size(); ++b)
+      for (const RateGroup& group : hull_groups(blocks[b], layers, static_cast<int64_t>(b))) full += group.cost;
+    const int64_t budget = draw(0, full / kUnitsPerByte + 200);
+    const RateResult result = allot_frame(blocks, budget, 0, layers);
+    if (result.budget_failed) continue;
+
+    int64_t kept_units = 0;
+    bool boundaries = true;
+    for (size_t b = 0; b < blocks.size(); ++b) {
+      bool boundary = result.kept[b] == 0;
+      for (const RateGroup& group : hull_groups(blocks[b], layers, static_cast<int64_t>(b))) {
+        if (group.end_pass <= result.kept[b]) kept_units += group.cost;
+        boundary = boundary || group.end_pass == result.kept[b];
+      }
+      boundaries = boundaries && boundary;
+    }
+    const std::string where = "rate probe frame " + std::to_string(f) + " budget " + std::to_string(budget);
+    check(boundaries, where + ": a block keeps part of a group");
+    check(kept_units == result.used, where + ": kept groups cost " + std::to_string(kept_units) + " units, counted " +
+                                         std::to_string(result.used));
+    check(kept_units <= result.allotment,
+          where + ": kept groups cost " + std::to_string(kept_units) + " units over the allotment " +
+              std::to_string(result.allotment));
+  }
+}
+
 bool parse_seed(const char* text, uint64_t* seed) {
   char* end = nullptr;
   *seed = std::strtoull(text, &end, 0);
@@ -341,6 +386,7 @@ Case random_case(std::mt19937_64& rng, const FrameInfo& info, bool extras) {
       }
       config.at(FJ_CFG_PRECINCT0) = words[0];
       config.at(FJ_CFG_PRECINCT1) = words[1];
+      config.small_precincts = true;
     }
   }
   return test;
@@ -351,11 +397,14 @@ Case random_case(std::mt19937_64& rng, const FrameInfo& info, bool extras) {
 int main(int argc, char** argv) {
   uint64_t seed = 1;
   std::string folder = "dv/tests/cases/frames";
+  std::string peak_folder = "dv/tests/cases/peak";
   for (int i = 1; i < argc; ++i) {
     if (std::strncmp(argv[i], "+seed=", 6) == 0) {
       if (!parse_seed(argv[i] + 6, &seed)) return 2;
     } else if (std::strncmp(argv[i], "+frames=", 8) == 0) {
       folder = argv[i] + 8;
+    } else if (std::strncmp(argv[i], "+peak=", 6) == 0) {
+      peak_folder = argv[i] + 6;
     } else if (argv[i][0] != '+') {
       if (!parse_seed(argv[i], &seed)) return 2;
     }
@@ -394,6 +443,39 @@ int main(int argc, char** argv) {
                            static_cast<unsigned>(info.height));
       test.config.set_budget(0xffffffffu);
       runner.lossless(test);
+    }
+
+    // Rate control alone on random blocks
+    rate_probe(rng, 20000);
+
+    // Peak frames: all-zero blocks beside blocks at the most planes the reversible path reaches
+    {
+      Runner peak;
+      peak.folder = peak_folder;
+      peak.scratch = runner.scratch;
+      for (const std::string& name : list_test_frames(peak_folder)) {
+        const Frame& frame = peak.frame(name);
+        Case test;
+        test.frame = name;
+        test.config.set_format(1, static_cast<unsigned>(frame.geometry.components[0].bits), 1,
+                               5, seed == 2);
+        test.config.set_frame(static_cast<unsigned>(frame.geometry.xsiz), static_cast<unsigned>(frame.geometry.ysiz));
+        test.config.set_tile(static_cast<unsigned>(frame.geometry.xsiz), static_cast<unsigned>(frame.geometry.ysiz));
+        test.config.set_budget(0xffffffffu);
+        const EncodedFrame encoded = encode_frame(frame.planes, test.config);
+        int most = 0;
+        int zero = 0;
+        for (const EncodedTile& tile : encoded.tiles) {
+          for (const EncodedBlock& block : tile.blocks) {
+            most = std::max(most, block.planes);
+            zero += block.planes == 0;
+          }
+        }
+        check(most >= 15 && zero > 0 && encoded.clipped == 0,
+              name + ": expected a 15-plane block beside all-zero blocks, unclipped");
+        peak.lossless(test);
+      }
+      runner.decoded += peak.decoded;
     }
 
     // Random: sizes, origins, tiles, levels, block sizes

@@ -119,6 +119,9 @@ std::string check_config(const EncoderConfig& config) {
   if (image.xtosiz + image.xtsiz <= image.xosiz || image.ytosiz + image.ytsiz <= image.yosiz)
     return "first tile misses the image";
   if (config.filter() == 0 && config.guard() < 2) return "GUARD below 2 in the reversible path";
+  for (unsigned r = 0; r <= config.levels() && !config.small_precincts; ++r) {
+    if (config.precinct(static_cast<int>(r)) != 0xff) return "precinct smaller than the default";
+  }
   if (field(config.at(FJ_CFG_SCHED), FJ_CFG_SCHED_WEIGHT_MASK, FJ_CFG_SCHED_WEIGHT_SHIFT) == 0) return "zero weight";
   if (field(config.at(FJ_CFG_SCHED), FJ_CFG_SCHED_COMMON_CAP_MASK, FJ_CFG_SCHED_COMMON_CAP_SHIFT) > 8)
     return "COMMON_CAP out of range";

@@ -25,6 +25,9 @@ struct EncoderConfig {
   // Scratch ring sizes, checked at frame start when not zero
   uint32_t coef_ring_size = 0;
   uint32_t coded_ring_size = 0;
+  // The block refuses precincts below the default size with CONFIG; the model's own
+  // self-test still codes them to check its packet builder
+  bool small_precincts = false;
 
   EncoderConfig();  // reset values
 

@@ -52,7 +52,7 @@ module fj_sched_walker
     output ring_cfg_t               ring
 );
 
-  localparam int unsigned NumReadWords = 18;
+  localparam int unsigned NumReadWords = 20;
   localparam int unsigned ReadIndexW = 5;
 
   typedef enum logic [3:0] {
@@ -94,6 +94,7 @@ module fj_sched_walker
   logic          [NumComponents-1:0][ StrideW-1:0] stride_q;
   logic          [             31:0]               tag_q;
   logic          [RegCfgQuantGuardWidth-1:0]       guard_q;
+  logic          [MaxLevels:0][7:0]                precinct_q;
 
   // Reads
   logic          [   ReadIndexW-1:0]               issue_q;
@@ -173,6 +174,8 @@ module fj_sched_walker
       5'd14:   read_word = FcStride1;
       5'd15:   read_word = FcStride2;
       5'd16:   read_word = FcQuant;
+      5'd17:   read_word = FcPrecinct0;
+      5'd18:   read_word = FcPrecinct1;
       default: read_word = FcTag;
     endcase
   endfunction
@@ -295,6 +298,8 @@ module fj_sched_walker
         5'd14: stride_q[1] <= ctx_rsp_data[StrideW-1:0];
         5'd15: stride_q[2] <= ctx_rsp_data[StrideW-1:0];
         5'd16: guard_q <= ctx_rsp_data[RegCfgQuantGuardLsb+:RegCfgQuantGuardWidth];
+        5'd17: precinct_q[3:0] <= ctx_rsp_data;
+        5'd18: precinct_q[5:4] <= ctx_rsp_data[15:0];
         default: tag_q <= ctx_rsp_data;
       endcase
     end
@@ -330,6 +335,10 @@ module fj_sched_walker
     if (levels > LevelW'(MaxLevels)) config_ok = 1'b0;
     // The reversible path needs two guard bits, so no block exceeds Mb planes
     if (filter == FILTER_53 && guard_q < RegCfgQuantGuardWidth'(2)) config_ok = 1'b0;
+    // Packets are built for the default precinct only
+    for (int r = 0; r <= MaxLevels; r++) begin
+      if (LevelW'(r) <= levels && precinct_q[r] != 8'hFF) config_ok = 1'b0;
+    end
     if (order > 3'd4) config_ok = 1'b0;
     if (frame_width_q == '0 || frame_width_q > CoordW'(4096)) config_ok = 1'b0;
     if (frame_height_q == '0 || frame_height_q > CoordW'(4096)) config_ok = 1'b0;
