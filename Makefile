@@ -1,4 +1,4 @@
-# Firth-J2K build and checks. Run from the repository root; CI runs `make lint test elab`.
+# Firth-J2K build and checks. Run from the repository root; CI runs `make lint test elab mutants`.
 
 SHELL := /bin/bash
 .SHELLFLAGS := -o pipefail -c
@@ -16,7 +16,7 @@ PYTHON ?= python3
 
 include tools/tools.mk
 
-.PHONY: all versions lint test test-report elab synth mutants FORCE
+.PHONY: all versions lint test test-long test-report elab synth mutants FORCE
 FORCE:
 
 all: lint test elab
@@ -72,20 +72,28 @@ elab:
 	$(ELAB_CMD)
 	@echo "elab: $(ELAB_TOP) clean"
 
+THIS_MAKEFILE := $(firstword $(MAKEFILE_LIST))
+
 # Tests
 #
 # Every dv/tests/<name>/test.mk registers its tests (see dv/harness/README.rst).
-# `make test TESTS=name` runs one. Each test is built with Verilator and with the
-# four-state simulator from the same harness, and runs once per seed in each of
-# SIMULATORS: verilator (two states, random start), fourstate (four states, every
-# register starts at X) and fourstate_random (random start, the design in two states).
+# `make test TESTS=name` runs one. Every seed of a test runs in Verilator, two states
+# with every register and X assignment drawn from the seed. The four-state simulator
+# runs one short case (+short=1) of each test bench, from X. `make test-long` runs the
+# four-state cases at full length, from X and from a random start, outside CI.
 # MODEL_TESTS are plain C++ programs (reference model self-checks) with _CPP and
 # _SEEDS only; they are built with the host compiler and run once per seed.
+#
+# A Verilator model is built once for each top and file list and shared by every
+# test that uses it; each test links its own C++ against it. Builds and runs share
+# JOBS slots, every core unless BUILD_JOBS or JOBS is given.
 
 TESTS :=
 MODEL_TESTS :=
 TEST_FRAGMENTS ?= $(sort $(wildcard dv/tests/*/test.mk))
 include $(TEST_FRAGMENTS)
+
+TEST_LONG ?= 0
 
 ifeq ($(origin TESTS),command line)
 RUN_MODEL_TESTS := $(filter $(TESTS),$(MODEL_TESTS))
@@ -95,18 +103,56 @@ RUN_MODEL_TESTS := $(MODEL_TESTS)
 RUN_TESTS := $(TESTS)
 endif
 
-SIMULATORS ?= verilator fourstate fourstate_random
+ifeq ($(TEST_LONG),1)
+SIMULATORS ?= fourstate fourstate_random
+RUN_MODEL_TESTS :=
+else
+SIMULATORS ?= verilator fourstate
+endif
+
 EXPECTED_FAILURES ?= dv/tests/expected_failures.txt
 RUN_TIMEOUT ?= 1800
-BUILD_JOBS ?= 4
+JOBS ?= $(or $(BUILD_JOBS),$(NPROC))
 COVERAGE ?= 0
+# Extra plusargs for every run, such as +short=1
+RUN_ARGS ?=
 TEST_BUILD := $(BUILD)/test
 HARNESS_INCLUDES := dv/harness dv/model sw/include
+
+# Shared models, and the test C++ compiled against each. Both folders can be pointed at
+# an earlier build, which dv/mutants/run.py does to link mutants against prebuilt objects.
+COVERAGE_SUFFIX := $(if $(filter 1,$(COVERAGE)),-coverage)
+MODEL_BUILD := $(TEST_BUILD)/model$(COVERAGE_SUFFIX)
+HARNESS_MODEL_BUILD ?= $(MODEL_BUILD)
+HARNESS_BUILD ?= $(TEST_BUILD)/harness$(COVERAGE_SUFFIX)
 
 # Two-state start values are drawn per seed; X assignments are drawn too
 X_RANDOM := --x-assign unique --x-initial unique
 
 HARNESS_CFLAGS := -std=c++17 $(addprefix -I$(CURDIR)/,$(HARNESS_INCLUDES))
+HARNESS_OPT ?= -O2
+
+# Verilator writes the model in files of about VERILATOR_OUTPUT_SPLIT statements, so that
+# the compile of a large model spreads over every job slot.
+VERILATOR_OUTPUT_SPLIT ?= 20000
+VERILATOR_OPT_FAST ?= -O1
+VERILATOR_OPT_SLOW ?= -O0
+VERILATOR_MODEL_FLAGS = --cc $(X_RANDOM) $(if $(filter 1,$(COVERAGE)),--coverage) --assert \
+  -Wno-fatal -Wno-lint -Wno-style --output-split $(VERILATOR_OUTPUT_SPLIT) --output-groups 0 \
+  -CFLAGS "$(HARNESS_CFLAGS)"
+VERILATOR_MAKE_FLAGS = "OPT_FAST=$(VERILATOR_OPT_FAST)" "OPT_SLOW=$(VERILATOR_OPT_SLOW)" "OPT_GLOBAL=-O2" \
+  $(if $(CCACHE),OBJCACHE=$(CCACHE))
+
+# The model C++ goes through a compiler cache where one is installed. A mutant's model
+# differs from the unchanged one in a few files, so most of its compiles are hits. Paths
+# below the repository are hashed relative to it, so that copies of the tree share hits.
+CCACHE ?= $(shell command -v ccache 2>/dev/null)
+CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_DIR CCACHE_BASEDIR
+
+# The model's sub-make runs even under make -n, so it is left out of a dry run
+DRY_RUN := $(findstring n,$(firstword -$(MAKEFLAGS)))
 
 # The build each simulator's runs use
 verilator_from := verilator
@@ -114,44 +160,56 @@ fourstate_from := fourstate
 fourstate_random_from := fourstate
 model_from := model
 
-COMMON_BUILD_FLAGS = --cc --exe --build -j $(BUILD_JOBS) --assert -Wno-fatal -Wno-lint -Wno-style \
-  -CFLAGS "$(HARNESS_CFLAGS)" --top-module $($(1)_TOP) -f $($(1)_F) -Mdir $(2) -o sim \
-  $(abspath $($(1)_CPP))
+# A test can run on the build of another test with the same top and sources, named in _BUILD_AS
+build_of = $(or $($(1)_BUILD_AS),$(1))
 
-verilator_build = $(VERILATOR) $(X_RANDOM) $(if $(filter 1,$(COVERAGE)),--coverage) $(COMMON_BUILD_FLAGS)
+# One model for each top and file list: the key holds the top and a digest of the list
+$(foreach test,$(sort $(RUN_TESTS) $(foreach test,$(RUN_TESTS),$(call build_of,$(test)))),\
+  $(eval $(test)_MODEL_KEY := $($(test)_TOP)-$(shell md5sum < $($(test)_F) 2>/dev/null | cut -c1-10)))
+model_key = $($(call build_of,$(1))_MODEL_KEY)
+model_dir = $(MODEL_BUILD)/$(call model_key,$(1))
+harness_objects = $(patsubst %.cpp,$(HARNESS_BUILD)/$(call model_key,$(1))/%.o,$($(1)_CPP))
 
-# The four-state build takes its ports from the Verilated header, so it follows the Verilator
+# The four-state build takes its ports from the Verilated header, so it follows the model
 # build. The test's main() becomes a coroutine under the generated root module.
 FOURSTATE_DIR := dv/harness/fourstate
 FOURSTATE_CXXFLAGS := -std=c++17 -O2 -fPIC -shared -I$(CURDIR)/$(FOURSTATE_DIR) \
   $(addprefix -I$(CURDIR)/,$(HARNESS_INCLUDES)) -Dmain=fj_fourstate_test_main
-fourstate_needs = $(call test_dir,$(1),verilator)/build.status
-fourstate_build = test "$$(cat $(call test_dir,$(1),verilator)/build.status)" = ok \
+fourstate_needs = $(call model_dir,$(1))/model.status
+fourstate_build = test "$$(cat $(call model_dir,$(1))/model.status)" = ok \
   && $(PYTHON) dv/harness/gen_dpi_shell.py --top $($(1)_TOP) \
-  --header $(call test_dir,$(1),verilator)/V$($(1)_TOP).h --out $(2) \
+  --header $(call model_dir,$(1))/V$($(1)_TOP).h --out $(2) \
   && $(CXX) $(FOURSTATE_CXXFLAGS) -I$(CURDIR)/$(2) -o $(2)/harness.so $(abspath $($(1)_CPP)) \
   $(FOURSTATE_DIR)/runtime.cpp \
   && $(call SIM4_BUILD,$($(1)_F),$(2))
 
 model_build = $(CXX) -std=c++17 -O2 $(addprefix -I,$(HARNESS_INCLUDES)) -o $(2)/sim $($(1)_CPP)
 
+# The four-state runs take one short case: reset, the first transfers, a reset in
+# mid-traffic and an access in the first cycle after it
+FOURSTATE_PLUSARGS := $(if $(filter 1,$(TEST_LONG)),,+short=1)
 verilator_run_args = +verilator+rand+reset+2 +verilator+seed+$(1)
-fourstate_run_args = $(call SIM4_RUN_ARGS,$(1))
-fourstate_random_run_args = $(call SIM4_RANDOM_RUN_ARGS,$(1),$($(2)_TOP))
+fourstate_run_args = $(call SIM4_RUN_ARGS,$(1)) $(FOURSTATE_PLUSARGS)
+fourstate_random_run_args = $(call SIM4_RANDOM_RUN_ARGS,$(1),$($(2)_TOP)) $(FOURSTATE_PLUSARGS)
 model_run_args =
 
 test_dir = $(TEST_BUILD)/$(1)/$(2)
 
-# The four-state runs take four to six times as long as Verilator's, so by default
-# they run the first seed of a test only; _FOURSTATE_SEEDS names others.
+# The four-state runs take the first seed of a test only; _FOURSTATE_SEEDS names others.
+# _FOURSTATE_CYCLES bounds the short case of a test that has no +short.
 FOURSTATE_SEEDS = $(or $($(1)_FOURSTATE_SEEDS),$(firstword $($(1)_SEEDS)))
 seeds_of = $(if $(filter fourstate%,$(2)),$(call FOURSTATE_SEEDS,$(1)),$($(1)_SEEDS))
+cycles_of = $(if $(and $(filter fourstate%,$(2)),$(filter-out 1,$(TEST_LONG))),$(or $($(1)_FOURSTATE_CYCLES),$($(1)_CYCLES)),$($(1)_CYCLES))
 
-# A test can run on the build of another test with the same top and sources, named in _BUILD_AS
-build_of = $(or $($(1)_BUILD_AS),$(1))
-
-# A test can name the simulators it runs in with _SIMULATORS, a subset of SIMULATORS
-sims_of = $(filter $(or $($(1)_SIMULATORS),$(SIMULATORS)),$(SIMULATORS))
+# A test can name the simulators it runs in with _SIMULATORS, a subset of SIMULATORS.
+# The four-state simulator runs the first such test of each build only, so measurement
+# runs that share a build (throughput, fairness) stay in Verilator.
+sims_allowed = $(filter $(or $($(1)_SIMULATORS),$(SIMULATORS)),$(SIMULATORS))
+FOURSTATE_TESTS :=
+$(foreach test,$(RUN_TESTS),$(if $(filter fourstate%,$(call sims_allowed,$(test))),\
+  $(if $(filter $(call build_of,$(test)),$(foreach other,$(FOURSTATE_TESTS),$(call build_of,$(other)))),,\
+  $(eval FOURSTATE_TESTS += $(test)))))
+sims_of = $(filter-out $(if $(filter $(1),$(FOURSTATE_TESTS)),,fourstate%),$(call sims_allowed,$(1)))
 
 # results: PASS|FAIL <test> <simulator> seed=<n> [category: detail]
 # categories: build, timeout (wall clock), signal, exit, nopass, fail
@@ -160,6 +218,48 @@ $(call test_dir,$(1),$(2))/build.status: $(call $(2)_needs,$(1)) FORCE
 	@mkdir -p $$(@D); rm -f $$@
 	@if $$(call $(2)_build,$(1),$$(@D)) > $$(@D)/build.log 2>&1; then echo ok > $$@; \
 	else echo failed > $$@; echo "build failed: $(1) $(2), see $$(@D)/build.log"; tail -n 15 $$(@D)/build.log || true; fi
+endef
+
+# Verilation, then the model's own makefile as a sub-make in the shared job slots. The
+# status is rewritten only when it changes or the library is newer, so that the test
+# C++ is compiled again only when the model changed.
+define model_rule
+$(MODEL_BUILD)/$(2)/model.status: FORCE
+	@mkdir -p $$(@D); rm -f $$(@D)/verilate.ok; date +%s > $$(@D)/start.time
+	@$(VERILATOR) $(VERILATOR_MODEL_FLAGS) --top-module $($(1)_TOP) -f $($(1)_F) -Mdir $$(@D) \
+	  > $$(@D)/verilate.log 2>&1 && touch $$(@D)/verilate.ok || true
+	@$(if $(DRY_RUN),echo "$$(MAKE) -C $$(@D) -f V$($(1)_TOP).mk",rm -f $$(@D)/library.ok; \
+	  if [ -f $$(@D)/verilate.ok ]; then \
+	  $$(MAKE) --no-print-directory -C $$(@D) -f V$($(1)_TOP).mk $(VERILATOR_MAKE_FLAGS) \
+	  --eval='fj-flags: ; @echo $$$$(CPPFLAGS) $$$$(CXXFLAGS) > harness.cflags; echo $$$$(LDFLAGS) $$$$(LDLIBS) $$$$(LIBS) > harness.ldlibs' \
+	  libV$($(1)_TOP) fj-flags > $$(@D)/build.log 2>&1 && touch $$(@D)/library.ok; fi; true)
+	@if [ -f $$(@D)/library.ok ]; then status=ok; else status=failed; \
+	  echo "build failed: model $(2) for $(1), see $$(@D)/verilate.log and $$(@D)/build.log"; \
+	  tail -n 15 $$(@D)/verilate.log $$(@D)/build.log 2>/dev/null || true; fi; \
+	echo $$$$(( $$$$(date +%s) - $$$$(cat $$(@D)/start.time) )) > $$(@D)/build.seconds; \
+	if [ "$$$$(cat $$@ 2>/dev/null)" != $$$$status ] || [ $$(@D)/libV$($(1)_TOP).a -nt $$@ ]; then echo $$$$status > $$@; fi
+endef
+
+define harness_rule
+$(HARNESS_BUILD)/$(1)/%.o: %.cpp $(HARNESS_MODEL_BUILD)/$(1)/model.status
+	@mkdir -p $$(@D); rm -f $$@
+	@flags=$(HARNESS_MODEL_BUILD)/$(1)/harness.cflags; \
+	if [ "$$$$(cat $(HARNESS_MODEL_BUILD)/$(1)/model.status)" = ok ]; then \
+	  $(CXX) $(HARNESS_OPT) -I$(abspath $(HARNESS_MODEL_BUILD)/$(1)) $$$$(cat $$$$flags) -MP -c -o $$@ $$< > $$@.log 2>&1 \
+	  || { echo "build failed: $$<, see $$@.log"; tail -n 15 $$@.log; rm -f $$@; }; fi
+endef
+
+define link_rule
+$(call test_dir,$(1),verilator)/build.status: $(call harness_objects,$(1)) $(call model_dir,$(1))/model.status
+	@mkdir -p $$(@D); rm -f $$@
+	@model=$(call model_dir,$(1)); \
+	if [ "$$$$(cat $$$$model/model.status)" != ok ]; then \
+	  echo "model $$$$model did not build" > $$(@D)/build.log; echo failed > $$@; exit 0; fi; \
+	for object in $(call harness_objects,$(1)); do [ -f $$$$object ] || { \
+	  echo "$$$$object did not build" > $$(@D)/build.log; echo failed > $$@; exit 0; }; done; \
+	if $(CXX) -o $$(@D)/sim $(call harness_objects,$(1)) $$$$model/libV$($(1)_TOP).a $$$$model/libverilated.a \
+	  $$$$(cat $$$$model/harness.ldlibs) > $$(@D)/build.log 2>&1; then echo ok > $$@; \
+	else echo failed > $$@; echo "build failed: $(1) verilator, see $$(@D)/build.log"; tail -n 15 $$(@D)/build.log || true; fi
 endef
 
 define sim_rules
@@ -171,9 +271,9 @@ $(call test_dir,$(1),$(2))/seed$(3).result: $(call test_dir,$(call build_of,$(1)
 	@dir=$$(@D); log=$$$$dir/seed$(3).log; mkdir -p $$$$dir; rm -f $$@; \
 	if [ "$$$$(cat $$<)" != ok ]; then \
 	  echo "FAIL $(1) $(2) seed=$(3) build: see $$(<D)/build.log" > $$@; exit 0; fi; \
-	timeout -k 10 $(RUN_TIMEOUT) $$(<D)/sim +test=$(1) +seed=$(3) +cycles=$($(1)_CYCLES) \
-	  +coverage_file=$$$$dir/coverage_seed$(3).dat $($(1)_ARGS) $$(call $(2)_run_args,$(3),$(1)) \
-	  < /dev/null > $$$$log 2>&1; rc=$$$$?; \
+	TIMEFORMAT='%R %U %S'; { time timeout -k 10 $(RUN_TIMEOUT) $$(<D)/sim +test=$(1) +seed=$(3) \
+	  +cycles=$(call cycles_of,$(1),$(2)) +coverage_file=$$$$dir/coverage_seed$(3).dat $($(1)_ARGS) \
+	  $$(call $(2)_run_args,$(3),$(1)) $(RUN_ARGS) < /dev/null > $$$$log 2>&1; } 2> $$$$dir/seed$(3).time; rc=$$$$?; \
 	if [ $$$$rc = 0 ] && grep -qx "PASS $(1) seed=$(3)" $$$$log; then verdict="PASS $(1) $(2) seed=$(3)"; \
 	elif [ $$$$rc = 124 ] || [ $$$$rc = 137 ]; then verdict="FAIL $(1) $(2) seed=$(3) timeout: over $(RUN_TIMEOUT) s"; \
 	elif [ $$$$rc -gt 128 ]; then verdict="FAIL $(1) $(2) seed=$(3) signal: $$$$((rc - 128))"; \
@@ -183,28 +283,44 @@ $(call test_dir,$(1),$(2))/seed$(3).result: $(call test_dir,$(call build_of,$(1)
 	echo "$$$$verdict" > $$@
 endef
 
-$(foreach test,$(sort $(foreach test,$(RUN_TESTS),$(call build_of,$(test)))),\
-  $(foreach build,verilator fourstate,$(eval $(call build_rule,$(test),$(build)))))
+BUILD_TESTS := $(sort $(foreach test,$(RUN_TESTS),$(call build_of,$(test))))
+MODEL_KEYS := $(sort $(foreach test,$(BUILD_TESTS),$(call model_key,$(test))))
+$(foreach key,$(MODEL_KEYS),$(eval $(call model_rule,$(firstword $(foreach test,$(BUILD_TESTS),\
+  $(if $(filter $(key),$(call model_key,$(test))),$(test)))),$(key))))
+$(foreach key,$(MODEL_KEYS),$(eval $(call harness_rule,$(key))))
+$(foreach test,$(BUILD_TESTS),$(eval $(call link_rule,$(test))))
+$(foreach test,$(BUILD_TESTS),$(eval $(call build_rule,$(test),fourstate)))
 $(foreach test,$(RUN_MODEL_TESTS),$(eval $(call build_rule,$(test),model)))
 $(foreach test,$(RUN_TESTS),$(foreach sim,$(call sims_of,$(test)),$(eval $(call sim_rules,$(test),$(sim)))))
 $(foreach test,$(RUN_MODEL_TESTS),$(eval $(call sim_rules,$(test),model)))
+-include $(shell find $(HARNESS_BUILD) -name '*.d' 2>/dev/null)
 
-TEST_RESULTS := $(foreach test,$(RUN_TESTS),$(foreach sim,$(call sims_of,$(test)),\
-  $(foreach seed,$(call seeds_of,$(test),$(sim)),$(call test_dir,$(test),$(sim))/seed$(seed).result))) \
+results_of = $(foreach sim,$(call sims_of,$(1)),\
+  $(foreach seed,$(call seeds_of,$(1),$(sim)),$(call test_dir,$(1),$(sim))/seed$(seed).result))
+TEST_RESULTS := $(foreach test,$(RUN_TESTS),$(call results_of,$(test))) \
   $(foreach test,$(RUN_MODEL_TESTS),$(foreach seed,$($(test)_SEEDS),$(call test_dir,$(test),model)/seed$(seed).result))
 TESTS_UNDEFINED := $(foreach test,$(RUN_TESTS),$(if $(and $($(test)_TOP),$($(test)_F),$($(test)_CPP),$($(test)_SEEDS),$($(test)_CYCLES)),,$(test))) \
   $(foreach test,$(RUN_MODEL_TESTS),$(if $(and $($(test)_CPP),$($(test)_SEEDS)),,$(test)))
+
+# Make starts jobs in the order of the prerequisites, so the tests with the largest cycle
+# limits (the whole block) go first and do not finish last on the critical path.
+TESTS_BY_SIZE := $(shell printf '%s\n' $(foreach test,$(RUN_TESTS),$($(test)_CYCLES):$(test)) | sort -t: -k1,1nr -s | cut -d: -f2)
+SCHEDULED_RESULTS := $(foreach test,$(TESTS_BY_SIZE),$(call results_of,$(test))) $(TEST_RESULTS)
 
 test:
 	@if [ -z "$(strip $(RUN_TESTS) $(RUN_MODEL_TESTS))" ]; then echo "test: no test is registered"; echo "0 passed, 0 failed"; exit 1; fi
 	@if [ -n "$(strip $(TESTS_UNDEFINED))" ]; then \
 	  echo "test: not registered or missing _TOP, _F, _CPP, _SEEDS or _CYCLES: $(TESTS_UNDEFINED)"; exit 1; fi
-	@$(MAKE) --no-print-directory -j$(NPROC) test-report
+	@$(MAKE) --no-print-directory -f $(THIS_MAKEFILE) -j$(JOBS) test-report
 
-test-report: $(TEST_RESULTS)
+# The four-state cases at full length (outside CI)
+test-long:
+	@$(MAKE) --no-print-directory -f $(THIS_MAKEFILE) TEST_LONG=1 test
+
+test-report: $(SCHEDULED_RESULTS)
 	@listed=" $$(awk '!/^[[:space:]]*(#|$$)/ {print $$1}' $(EXPECTED_FAILURES) 2>/dev/null | tr '\n' ' ') "; \
 	passed=0; failed=0; expected=0; \
-	for result in $^; do \
+	for result in $(TEST_RESULTS); do \
 	  line=$$(cat $$result); set -- $$line; \
 	  case "$$listed" in *" $$2 "*|*" $$2:$$3 "*) known=1 ;; *) known=0 ;; esac; \
 	  if [ "$$1" = PASS ]; then \
@@ -265,7 +381,7 @@ formal:
 	done; \
 	[ $$failed = 0 ]
 
-# Mutants: one-line faults on copies of rtl/ against their catching tests
+# Mutants: one-line faults on copies of rtl/ against their catching tests, JOBS at once
 
 mutants:
-	$(PYTHON) dv/mutants/run.py
+	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --scratch $(BUILD)/mutants

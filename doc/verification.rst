@@ -5,15 +5,15 @@ The testbench is a set of C++ harnesses. Each test drives a SystemVerilog top
 (the whole block or one unit inside a thin wrapper) through ``dv/harness``:
 ``sim.h`` steps the clock, applies reset, runs the cycle watchdog and counts
 errors, ``axi_mem`` is the DRAM behind the AXI4 master, and ``axil_driver``
-is the register master. Every test is built twice from the same source, once
-with Verilator and once with the four-state simulator, which drives the same
-C++ test through a generated SystemVerilog root and DPI. Each seed runs under
-Verilator (two states, random initial values), and the first seed also runs in
-four states from an all-X start, where any control output still X or Z after
-reset fails the run, and in four states from a random start. Every bound
-checker is on in every run. The whole block in four states is slow, so the
-top-level test runs its full case list under Verilator and its first case in
-every simulator.
+is the register master. Every test bench is built twice from the same source,
+once with Verilator and once with the four-state simulator, which drives the
+same C++ test through a generated SystemVerilog root and DPI. Every seed runs
+under Verilator in two states, with every register and every X assignment
+drawn from the seed, so each seed also starts from its own random state. Each
+test bench runs one short case (``+short=1``) in four states from an all-X
+start: reset, the first transfers, a reset in mid-traffic and an access in the
+first cycle after it, a few thousand cycles. Any control output still X or Z
+after reset fails that run. Every bound checker is on in every run.
 
 Expected values come from the reference model in ``dv/model``, written from
 the specification and the standard by people who had not read the RTL, or
@@ -114,6 +114,50 @@ Tests
        back to the input, budgets never exceeded, and every block found in
        exactly one packet by parsing the codestream.
 
+Runs in CI
+----------
+
+``make test`` builds each Verilator model once for every top and file list,
+and each test links its own C++ against that model, so the tests of the whole
+block share one build. Builds and runs share one pool of jobs with a slot per
+core (``JOBS``), and the runs with the largest cycle limits start first.
+A long measurement (the throughput and fairness tests) runs once, on one seed
+and in Verilator only. A test without ``+short`` handling runs its whole case
+in four states, bounded by ``_FOURSTATE_CYCLES`` where that is set.
+
+Runs outside CI
+---------------
+
+These runs are left out of CI, because of their run time or because they are
+not complete yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Run
+     - Make target
+     - Reason
+   * - Every four-state case at full length from X, on the first seed (or
+       ``_FOURSTATE_SEEDS``)
+     - ``make test-long``
+     - The four-state simulator is many times slower than Verilator on the
+       larger units and the whole block. The short case already shows reset
+       from X, a reset in mid-traffic and the first cycle after it, and the
+       long traffic runs under Verilator on every seed.
+   * - Four-state runs from a random start (``fourstate_random``)
+     - ``make test-long``
+     - Verilator draws a random start on every seed in CI. The four-state
+       simulator can only draw it with the design in two states, so these runs
+       add time but little coverage.
+   * - Synthesis of the whole design at full size
+     - ``make synth``
+     - A sign-off step, run on the full-size design outside the checks of
+       each change.
+   * - Formal proofs
+     - ``make formal``
+     - Not every proof is decided yet (see the known issues).
+
 Invariants
 ----------
 
@@ -130,3 +174,12 @@ once by ``dv/mutants/draw.py`` with ``shuf`` from a unit's RTL, half in control
 logic. Each is applied to a copy of the RTL and run against the test named in
 its row. ``make mutants`` runs the rows of the units listed in
 ``dv/mutants/units.txt``, and fails if one survives without a waiver.
+
+The test C++ is compiled once against the unchanged design, and each mutant
+builds only its own model and links against it. The model C++ goes through a
+compiler cache, so a mutant compiles again only the files its change touched.
+A mutant runs its test's short case first, then each seed in turn, and stops
+at the first case that kills it. Every case must pass on the unchanged design
+first. The mutants run in parallel, one per core, and a run that takes more
+than five times as long as on the unchanged design counts as a time-out, not a
+kill.

@@ -1,27 +1,33 @@
 #!/usr/bin/env python3
 """Run every mutant of the joined units against its catching test.
 
-Each row is applied to its own copy of rtl/ under build/mutants/<id>/, beside links
-to the rest of the tree, and the catching test runs there in Verilator on all its
-seeds. A row is killed when a run fails on a check, an assertion or the cycle
-watchdog. A build error or a wall-clock time-out is not a kill.
+Each row is applied to its own copy of rtl/ in <scratch>/<id>/ (build/mutants by
+default), beside links to the rest of the tree. The mutant's model is built there and linked with the test
+C++ compiled once for the unchanged design, and the catching test runs in Verilator
+on its cases in order of length: the short case (+short=1), then every seed. The
+first case that kills the mutant ends its runs. A row is killed when a run fails on
+a check, an assertion or the cycle watchdog. A build error or a wall-clock time-out
+is not a kill.
 """
 
+import argparse
 import os
 import shutil
-from concurrent.futures import ThreadPoolExecutor
 import subprocess
 import sys
+import threading
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 HERE = ROOT / "dv/mutants"
-SCRATCH = ROOT / "build/mutants"
 COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test"]
 MAX_WAIVERS = 2
-# Each worker builds and runs one test on all its seeds, so a third of the cores each
-WORKERS = max(1, (os.cpu_count() or 2) // 3)
 KILLING = ("fail", "signal", "exit", "nopass")
+# A mutant's run may take this many times the unchanged design's run, and at least
+# MIN_TIMEOUT seconds, before it counts as a time-out
+TIMEOUT_FACTOR = 5
+MIN_TIMEOUT = 120
 
 
 def listed(path):
@@ -87,85 +93,172 @@ def apply(folder, row):
     return None
 
 
-def run_test(folder, test):
-    """Verdicts of every seed of the test, as the Makefile writes them."""
+def make_variable(test, name):
+    """A test.mk variable as the Makefile sees it."""
+    result = subprocess.run(
+        ["make", "--no-print-directory", "-s", "-C", str(ROOT), f"--eval=fj-print: ; @echo $({test}_{name})",
+         "fj-print"], capture_output=True, text=True, stdin=subprocess.DEVNULL)
+    if result.returncode != 0:
+        sys.exit(f"mutants: cannot read {test}_{name} from the Makefile: {result.stderr.strip()}")
+    return result.stdout.split()
+
+
+def cases_of(test):
+    """(name, seed, plusargs) of a test's cases, shortest first."""
+    seeds = make_variable(test, "SEEDS")
+    if not seeds:
+        sys.exit(f"mutants: test {test} has no seeds")
+    return [("short", seeds[0], "+short=1")] + [(f"seed {seed}", seed, "") for seed in seeds]
+
+
+def same_headers(folder, prebuilt):
+    """True when every model header that the test C++ includes is unchanged."""
+    models = folder / "build/test/model"
+    for model in models.iterdir() if models.exists() else []:
+        top = model.name.rsplit("-", 1)[0]
+        header = model / f"V{top}.h"
+        if not header.exists():
+            continue
+        original = prebuilt / "build/test/model" / header.parent.name / header.name
+        if not original.exists() or original.read_bytes() != header.read_bytes():
+            return False
+    return True
+
+
+def run_case(folder, test, case, jobs, timeout=None, prebuilt=None):
+    """Verdict, category and wall seconds of one case, as the Makefile writes them."""
+    name, seed, plusargs = case
     results = folder / "build/test" / test / "verilator"
     if results.exists():
         shutil.rmtree(results)
     command = ["make", "--no-print-directory", "-C", str(folder), "test", f"TESTS={test}",
-               "SIMULATORS=verilator", "EXPECTED_FAILURES=/dev/null"]
-    log = folder / "make.log"
+               "SIMULATORS=verilator", "EXPECTED_FAILURES=/dev/null", f"JOBS={jobs}",
+               f"{test}_SEEDS={seed}", f"RUN_ARGS={plusargs}"]
+    if timeout:
+        command.append(f"RUN_TIMEOUT={timeout}")
+    if prebuilt:
+        command += [f"HARNESS_BUILD={prebuilt / 'build/test/harness'}",
+                    f"HARNESS_MODEL_BUILD={prebuilt / 'build/test/model'}"]
+    log = folder / f"make-{test}-{name.replace(' ', '')}.log"
     with log.open("w") as stream:
         subprocess.run(command, stdout=stream, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL)
-    verdicts = []
-    for result in sorted(results.glob("seed*.result")):
-        words = result.read_text().split()
-        category = words[4].rstrip(":") if len(words) > 4 else ""
-        verdicts.append((words[0], category))
-    return verdicts
-
-
-def classify(verdicts):
-    if not verdicts:
-        return "no-run"
-    if any(verdict == "FAIL" and category in KILLING for verdict, category in verdicts):
-        return "killed"
-    if any(category == "build" for _, category in verdicts):
-        return "no-build"
-    if any(category == "timeout" for _, category in verdicts):
-        return "timeout"
-    return "survived"
+    if prebuilt and not same_headers(folder, prebuilt):
+        # The prebuilt test C++ no longer fits the mutant's model, so it is built afresh
+        return run_case(folder, test, case, jobs, timeout)
+    result = results / f"seed{seed}.result"
+    if not result.exists():
+        return None, "", 0.0
+    words = result.read_text().split()
+    category = words[4].rstrip(":") if len(words) > 4 else ""
+    seconds = 0.0
+    timing = results / f"seed{seed}.time"
+    if timing.exists() and timing.read_text().split():
+        seconds = float(timing.read_text().split()[0])
+    return words[0], category, seconds
 
 
 def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2,
+                        help="mutants built and run at once (default: every core)")
+    parser.add_argument("--scratch", type=Path, default=ROOT / "build/mutants",
+                        help="folder for the copies (default: build/mutants)")
+    parser.add_argument("--units", nargs="+", help="run the rows of these joined units only")
+    arguments = parser.parse_args()
+    jobs = max(1, arguments.jobs)
+    scratch = arguments.scratch.resolve()
+    baseline_folder = scratch / "baseline"
+    # One compiler cache for every copy, so that a mutant recompiles only what it changed
+    os.environ.setdefault("CCACHE_DIR", str(scratch / "ccache"))
+
     units = set(listed(HERE / "units.txt"))
     waivers = listed(HERE / "waivers.txt")
     if len(waivers) > MAX_WAIVERS:
         sys.exit(f"waivers.txt holds {len(waivers)} waivers, at most {MAX_WAIVERS} are allowed")
     if not units:
         sys.exit("mutants: no unit has joined (dv/mutants/units.txt is empty)")
+    if arguments.units:
+        unknown = set(arguments.units) - units
+        if unknown:
+            sys.exit(f"mutants: units {sorted(unknown)} have not joined (dv/mutants/units.txt)")
+        units = set(arguments.units)
     rows = [row for row in table() if row["unit"] in units]
     if not rows:
         sys.exit(f"mutants: no rows for the joined units {sorted(units)}")
 
-    # the catching tests must pass on the unchanged design first
-    def baseline_of(test):
-        folder = SCRATCH / f"baseline-{test}"
-        mirror(folder)
-        return classify(run_test(folder, test)) == "survived"
-
+    # The catching tests must pass every case on the unchanged design. Their short
+    # cases build every model and the test C++ that the mutants link against.
     tests = sorted({row["test"] for row in rows})
-    with ThreadPoolExecutor(WORKERS) as pool:
-        baseline = dict(zip(tests, pool.map(baseline_of, tests)))
-    for test in tests:
-        print(f"baseline {test}: {'pass' if baseline[test] else 'FAIL'}", flush=True)
+    cases = {test: cases_of(test) for test in tests}
+    mirror(baseline_folder)
+    baseline = {}
+    locks = {test: threading.Lock() for test in tests}
+
+    def baseline_of(test, case):
+        with locks[test]:
+            if (test, case) not in baseline:
+                verdict, category, seconds = run_case(baseline_folder, test, case, 2)
+                baseline[(test, case)] = (verdict == "PASS", seconds)
+                state = "pass" if verdict == "PASS" else f"FAIL ({category or 'no result'})"
+                print(f"baseline {test} {case[0]}: {state}, {seconds:.0f} s", flush=True)
+            return baseline[(test, case)]
+
+    with ThreadPoolExecutor(jobs) as pool:
+        list(pool.map(lambda test: baseline_of(test, cases[test][0]), tests))
 
     def outcome_of(row):
-        if not baseline[row["test"]]:
-            return "baseline-fails"
-        folder = SCRATCH / row["id"]
+        test = row["test"]
+        if not baseline_of(test, cases[test][0])[0]:
+            return "baseline-fails", cases[test][0][0]
+        folder = scratch / row["id"]
         mirror(folder)
-        problem = apply(folder, row)
-        return "old-text-missing" if problem else classify(run_test(folder, row["test"]))
+        if apply(folder, row):
+            return "old-text-missing", ""
+        outcomes = []
+        for case in cases[test]:
+            passed, seconds = baseline_of(test, case)
+            if not passed:
+                return "baseline-fails", case[0]
+            timeout = max(MIN_TIMEOUT, int(TIMEOUT_FACTOR * seconds))
+            verdict, category, _ = run_case(folder, test, case, 2, timeout, baseline_folder)
+            if verdict is None:
+                outcomes.append("no-run")
+            elif verdict == "FAIL" and category in KILLING:
+                return "killed", case[0]
+            elif category == "build":
+                return "no-build", case[0]
+            elif category == "timeout":
+                outcomes.append("timeout")
+            else:
+                outcomes.append("survived")
+        for outcome in ("no-run", "timeout"):
+            if outcome in outcomes:
+                return outcome, ""
+        return "survived", ""
 
-    with ThreadPoolExecutor(WORKERS) as pool:
-        outcomes = list(pool.map(outcome_of, rows))
+    # Rows of the slowest tests first, so that they do not finish last
+    order = sorted(range(len(rows)), key=lambda index: -baseline[(rows[index]["test"], cases[rows[index]["test"]][0])][1])
+    with ThreadPoolExecutor(jobs) as pool:
+        done = dict(zip(order, pool.map(lambda index: outcome_of(rows[index]), order)))
+    outcomes = [done[index] for index in range(len(rows))]
 
     report = []
-    for row, outcome in zip(rows, outcomes):
+    for row, (outcome, case) in zip(rows, outcomes):
         waived = outcome == "survived" and row["id"] in waivers
-        report.append((row, outcome, waived))
+        report.append((row, outcome, case, waived))
         note = f" (waived: {waivers[row['id']]})" if waived else ""
-        print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {row['class']} {outcome}{note}", flush=True)
+        where = f" by the {case} case" if outcome == "killed" else ""
+        print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {row['class']} {outcome}{where}{note}",
+              flush=True)
 
-    with (SCRATCH / "report.tsv").open("w") as stream:
-        stream.write("id\tunit\tclass\ttest\toutcome\n")
-        for row, outcome, waived in report:
-            stream.write(f"{row['id']}\t{row['unit']}\t{row['class']}\t{row['test']}\t"
+    with (scratch / "report.tsv").open("w") as stream:
+        stream.write("id\tunit\tclass\ttest\tcase\toutcome\n")
+        for row, outcome, case, waived in report:
+            stream.write(f"{row['id']}\t{row['unit']}\t{row['class']}\t{row['test']}\t{case}\t"
                          f"{outcome}{' (waived)' if waived else ''}\n")
 
-    killed = sum(outcome == "killed" for _, outcome, _ in report)
-    bad = [row["id"] for row, outcome, waived in report if outcome != "killed" and not waived]
+    killed = sum(outcome == "killed" for _, outcome, _, _ in report)
+    bad = [row["id"] for row, outcome, _, waived in report if outcome != "killed" and not waived]
     print(f"{killed} killed, {len(report) - killed} not killed, {len(bad)} unwaived")
     return 1 if bad else 0
 

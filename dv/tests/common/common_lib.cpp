@@ -1,4 +1,5 @@
 // Random test of the common library against C++ models
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -49,6 +50,11 @@ const RamConfig kTp[kRamCount] = {{200, 50}, {64, 100}, {40, 20}};
 // Longest wait from push to out_valid in RAM storage
 const int kRamFifoLatency = 3;
 const uint64_t kWatchdogCycles = 5000;
+
+// The short case (+short=1): reset, traffic, one reset in mid-traffic and traffic after it
+const uint64_t kShortCycles = 4000;
+const uint64_t kShortResetFirst = 1500;
+const uint64_t kShortResetSpread = 1000;
 
 uint64_t mask_of(int width) { return width >= 64 ? ~0ull : ((1ull << width) - 1); }
 
@@ -143,9 +149,9 @@ struct RamModel {
 
 class Test {
  public:
-  Test(VerilatedContext *context, uint64_t seed, uint64_t cycles)
+  Test(VerilatedContext *context, uint64_t seed, uint64_t cycles, bool short_case)
       : context_(context), top_(new Vfj_common_tb{context}), random_(seed), seed_(seed),
-        cycles_(cycles) {
+        cycles_(short_case ? std::min(cycles, kShortCycles) : cycles), short_case_(short_case) {
     for (int i = 0; i < kRamCount; i++) {
       sp_[i].init(kSp[i].depth, kSp[i].width);
       tp_[i].init(kTp[i].depth, kTp[i].width);
@@ -186,10 +192,12 @@ class Test {
   std::mt19937_64 random_;
   uint64_t seed_;
   uint64_t cycles_;
+  bool short_case_;
   uint64_t cycle_ = 0;
   bool failed_ = false;
 
   bool in_reset_ = true;
+  bool first_after_reset_ = false;
   uint64_t reset_until_ = 4;
   uint64_t next_reset_ = 0;
   uint64_t resets_ = 0;
@@ -248,18 +256,23 @@ void Test::reset_models() {
 void Test::drive() {
   top_->rst_n = in_reset_ ? 0 : 1;
 
+  // Every producer, consumer, requester and RAM port is busy in the first cycle after a reset
+  const bool eager = first_after_reset_;
+  const double p_in = eager ? 1.0 : p_in_;
+  const double p_out = eager ? 1.0 : p_out_;
+
   // FIFO producers and consumers
   top_->fifo_in_valid = 0;
   top_->fifo_out_ready = 0;
   for (int i = 0; i < kFifoCount; i++) {
     Producer &producer = fifos_[i].producer;
-    if (!in_reset_ && !producer.valid && chance(p_in_)) {
+    if (!in_reset_ && !producer.valid && chance(p_in)) {
       producer.valid = true;
       producer.data = bits(kFifos[i].width);
     }
     if (producer.valid) top_->fifo_in_valid |= 1u << i;
     top_->fifo_in_data[i] = static_cast<uint32_t>(producer.valid ? producer.data : bits(32));
-    if (chance(p_out_)) top_->fifo_out_ready |= 1u << i;
+    if (chance(p_out)) top_->fifo_out_ready |= 1u << i;
   }
 
   // Skid buffer and register slice
@@ -268,13 +281,13 @@ void Test::drive() {
   uint64_t slice_data = 0;
   for (int i = 0; i < 2; i++) {
     Producer &producer = slices_[i].producer;
-    if (!in_reset_ && !producer.valid && chance(p_in_)) {
+    if (!in_reset_ && !producer.valid && chance(p_in)) {
       producer.valid = true;
       producer.data = bits(kDataWidth);
     }
     if (producer.valid) top_->slice_in_valid |= 1u << i;
     put_field(slice_data, i * kDataWidth, kDataWidth, producer.valid ? producer.data : bits(32));
-    if (chance(p_out_)) top_->slice_out_ready |= 1u << i;
+    if (chance(p_out)) top_->slice_out_ready |= 1u << i;
   }
   top_->slice_in_data = slice_data;
 
@@ -282,7 +295,7 @@ void Test::drive() {
   top_->arb_request = 0;
   for (int i = 0; i < kRequesters; i++) {
     Requester &requester = arb_.requesters[i];
-    if (!in_reset_ && !requester.active && chance(p_request_)) {
+    if (!in_reset_ && !requester.active && (eager || chance(p_request_))) {
       requester.active = true;
       requester.beats_left = chance(0.3) ? 1 + below(6) : 1;
       requester.others_served = 0;
@@ -290,7 +303,7 @@ void Test::drive() {
     requester.gap = requester.active && arb_.burst_owner == i && chance(0.1);
     if (requester.active && !requester.gap) top_->arb_request |= 1u << i;
   }
-  top_->arb_ready = chance(p_arb_ready_) ? 1 : 0;
+  top_->arb_ready = (eager || chance(p_arb_ready_)) ? 1 : 0;
   top_->arb_hold = 0;
 
   // Single-port RAMs
@@ -302,7 +315,7 @@ void Test::drive() {
     ram.read_pending = false;
     int addr = below(kSp[i].depth);
     std::vector<uint32_t> data = wide_random(kSp[i].width);
-    if (!in_reset_ && chance(0.8)) {
+    if (!in_reset_ && (eager || chance(0.8))) {
       bool write = ram.written_list.empty() || chance(0.5);
       top_->sp_ce |= 1u << i;
       if (write) {
@@ -331,8 +344,8 @@ void Test::drive() {
     int read_addr = below(kTp[i].depth);
     int write_addr = below(kTp[i].depth);
     std::vector<uint32_t> data = wide_random(kTp[i].width);
-    bool write = !in_reset_ && chance(0.6);
-    bool read = !in_reset_ && !ram.written_list.empty() && chance(0.6);
+    bool write = !in_reset_ && (eager || chance(0.6));
+    bool read = !in_reset_ && !ram.written_list.empty() && (eager || chance(0.6));
     if (read) {
       read_addr = ram.written_list[below(static_cast<int>(ram.written_list.size()))];
       if (write && chance(0.05)) write_addr = read_addr;
@@ -604,7 +617,7 @@ int Test::run() {
   top_->clk = 0;
   top_->rst_n = 0;
   top_->eval();
-  next_reset_ = 20000 + random_() % 20000;
+  next_reset_ = short_case_ ? kShortResetFirst + random_() % kShortResetSpread : 20000 + random_() % 20000;
   new_phase();
 
   for (cycle_ = 0; cycle_ < cycles_ && !failed_; cycle_++) {
@@ -614,8 +627,10 @@ int Test::run() {
       next_reset_ = cycle_ + 10000 + random_() % 30000;
       resets_++;
     }
+    first_after_reset_ = false;
     if (in_reset_ && cycle_ >= reset_until_) {
       in_reset_ = false;
+      first_after_reset_ = true;
       last_progress_ = cycle_;
       phase_start_ = cycle_;
     }
@@ -672,9 +687,10 @@ int main(int argc, char **argv) {
   context->fatalOnError(false);
   uint64_t seed = plusarg(argc, argv, "seed", 1);
   uint64_t cycles = plusarg(argc, argv, "cycles", 400000);
+  bool short_case = plusarg(argc, argv, "short", 0) != 0;
   int status;
   {
-    Test test(context.get(), seed, cycles);
+    Test test(context.get(), seed, cycles, short_case);
     status = test.run();
   }
   return status;

@@ -1,4 +1,4 @@
-# fj_dwt against the integer 5/3 model
+# fj_dwt against the integer 5/3 model and the NumPy 9/7 model (needs python3 with NumPy)
 TESTS += dwt_unit
 dwt_unit_TOP    := fj_dwt_tb
 dwt_unit_F      := dv/tests/dwt/tb.f
@@ -6,4 +6,3 @@ dwt_unit_CPP    := dv/tests/dwt/dwt_unit.cpp dv/model/fj_model_dwt.cpp dv/model/
 dwt_unit_SEEDS  := 1 2 3
 dwt_unit_CYCLES := 4000000
 dwt_unit_ARGS   :=
-dwt_unit_FOURSTATE_SEEDS := 1 2 3

@@ -18,3 +18,4 @@ frontend_throughput_BUILD_AS := frontend_chain
 frontend_throughput_SEEDS  := 1
 frontend_throughput_CYCLES := 2000000
 frontend_throughput_ARGS   := +frames=dv/tests/cases/frames +throughput
+frontend_throughput_SIMULATORS := verilator

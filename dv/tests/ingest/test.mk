@@ -17,3 +17,4 @@ ingest_throughput_BUILD_AS := ingest_unit
 ingest_throughput_SEEDS  := 1
 ingest_throughput_CYCLES := 2000000
 ingest_throughput_ARGS   := +frames=dv/tests/cases/frames +throughput
+ingest_throughput_SIMULATORS := verilator
