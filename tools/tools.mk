@@ -15,7 +15,8 @@ SIM4_BUILD = printf '%s\n' '\#!/bin/sh' 'cd $(CURDIR) || exit 3' \
   > $(2)/sim && chmod +x $(2)/sim && $(2)/sim --lint-only
 
 # Every register starts at X. -initreg only sets the start of sequential UDP tables, not of
-# the design's registers, so a random start needs the two-state trial on the test top.
+# the design's registers, so the random start of make test-long needs the two-state trial
+# on the test top.
 SIM4_RUN_ARGS = --seed $(1)
 SIM4_RANDOM_RUN_ARGS = --seed $(1) --two-state=random:$(1) --two-state-module $(2)
 
