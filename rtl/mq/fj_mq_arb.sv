@@ -67,6 +67,31 @@ module fj_mq_arb
     return (index == CoderW'(NumCoders - 1)) ? '0 : index + CoderW'(1);
   endfunction
 
+  // Read views of the coder ports, padded to the coder index range
+  localparam int unsigned CoderSlots = 1 << CoderW;
+
+  logic     [CoderSlots-1:0]                 beat_valid_view;
+  addr_t    [CoderSlots-1:0]                 req_addr_view;
+  logic     [CoderSlots-1:0][   MemLenW-1:0] req_len_view;
+  beat_t    [CoderSlots-1:0]                 beat_view;
+  channel_t [CoderSlots-1:0]                 alloc_channel_view;
+  logic     [CoderSlots-1:0][TileIndexW-1:0] alloc_tile_view;
+  logic     [CoderSlots-1:0][ JobBytesW-1:0] alloc_bytes_view;
+  job_t     [CoderSlots-1:0]                 done_job_view;
+  logic     [CoderSlots-1:0]                 done_error_view;
+  channel_t [CoderSlots-1:0]                 event_channel_view;
+
+  assign beat_valid_view    = $bits(beat_valid_view)'(wr_beat_valid);
+  assign req_addr_view      = $bits(req_addr_view)'(wr_req_addr);
+  assign req_len_view       = $bits(req_len_view)'(wr_req_len);
+  assign beat_view          = $bits(beat_view)'(wr_beat);
+  assign alloc_channel_view = $bits(alloc_channel_view)'(alloc_req_channel);
+  assign alloc_tile_view    = $bits(alloc_tile_view)'(alloc_req_tile);
+  assign alloc_bytes_view   = $bits(alloc_bytes_view)'(alloc_req_bytes);
+  assign done_job_view      = $bits(done_job_view)'(done_job);
+  assign done_error_view    = $bits(done_error_view)'(done_error);
+  assign event_channel_view = $bits(event_channel_view)'(event_channel);
+
   // Registered readiness, low in reset
   logic alive_q;
 
@@ -93,7 +118,7 @@ module fj_mq_arb
 
   assign write_pick = round_robin(wr_req_valid, write_pointer_q);
   assign write_grant = alive_q && !write_busy_q && write_pick.any;
-  assign w_load = write_busy_q && beats_left_q != '0 && wr_beat_valid[write_grant_q] &&
+  assign w_load = write_busy_q && beats_left_q != '0 && beat_valid_view[write_grant_q] &&
       (!w_valid_q || mem_wr.w_ready);
 
   always_comb begin
@@ -117,7 +142,7 @@ module fj_mq_arb
         write_busy_q <= 1'b1;
         write_grant_q <= write_pick.index;
         write_pointer_q <= after(write_pick.index);
-        beats_left_q <= BurstW'(wr_req_len[write_pick.index]) + BurstW'(1);
+        beats_left_q <= BurstW'(req_len_view[write_pick.index]) + BurstW'(1);
         aw_valid_q <= 1'b1;
       end else begin
         if (aw_valid_q && mem_wr.aw_ready) aw_valid_q <= 1'b0;
@@ -134,11 +159,11 @@ module fj_mq_arb
 
   always_ff @(posedge clk) begin
     if (write_grant) begin
-      aw_addr_q <= wr_req_addr[write_pick.index];
-      aw_len_q  <= wr_req_len[write_pick.index];
+      aw_addr_q <= req_addr_view[write_pick.index];
+      aw_len_q  <= req_len_view[write_pick.index];
       aw_tag_q  <= MemTagW'(write_pick.index);
     end
-    if (w_load) w_beat_q <= wr_beat[write_grant_q];
+    if (w_load) w_beat_q <= beat_view[write_grant_q];
   end
 
   assign mem_wr.aw_valid = aw_valid_q;
@@ -218,9 +243,9 @@ module fj_mq_arb
 
   always_ff @(posedge clk) begin
     if (alloc_grant) begin
-      req_channel_q <= alloc_req_channel[alloc_pick.index];
-      req_tile_q <= alloc_req_tile[alloc_pick.index];
-      req_bytes_q <= alloc_req_bytes[alloc_pick.index];
+      req_channel_q <= alloc_channel_view[alloc_pick.index];
+      req_tile_q <= alloc_tile_view[alloc_pick.index];
+      req_bytes_q <= alloc_bytes_view[alloc_pick.index];
       order_q[order_write_q] <= alloc_pick.index;
     end
   end
@@ -264,8 +289,8 @@ module fj_mq_arb
   always_ff @(posedge clk) begin
     if (done_grant) begin
       done_coder_q <= done_pick.index;
-      done_job_q   <= done_job[done_pick.index];
-      done_error_q <= done_error[done_pick.index];
+      done_job_q   <= done_job_view[done_pick.index];
+      done_error_q <= done_error_view[done_pick.index];
     end
   end
 
@@ -296,7 +321,7 @@ module fj_mq_arb
       event_valid_q <= alive_q && event_pick.any;
       if (alive_q && event_pick.any) begin
         event_pointer_q <= after(event_pick.index);
-        event_channel_q <= event_channel[event_pick.index];
+        event_channel_q <= event_channel_view[event_pick.index];
       end
     end
   end

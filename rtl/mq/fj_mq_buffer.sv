@@ -1,8 +1,11 @@
 // Paged coder buffer of one coder. Words from the eight engines are written
 // one per cycle into 64-byte pages taken from a linked free list, each pass
 // owning its own linked page list. When a page is needed and none is free,
-// the highest-numbered open pass is dropped and its pages go back to the
-// free list. At job end the kept passes are read back in pass order.
+// the highest-numbered pass not yet dropped gives its pages back, whether it
+// is still open or already terminated, one pass per cycle until a page is
+// free. The dropped passes are therefore always the job's last ones, and the
+// kept passes a prefix. At job end the kept passes are read back in pass
+// order.
 module fj_mq_buffer
   import fj_pkg::*;
   import fj_mq_pkg::*;
@@ -21,6 +24,7 @@ module fj_mq_buffer
     output logic          [PassLengthW-1:0] pass_length [MaxPasses],
     output logic          [  JobBytesW-1:0] kept_bytes,
     output logic                            dropped_any,
+    output logic                            busy,
     input  logic                            drain_start,
     input  logic                            drain_credit,
     output logic                            read_valid,
@@ -56,6 +60,44 @@ module fj_mq_buffer
     end
   end
 
+  // Read views of the pass state, padded to the pass index range
+  localparam int unsigned PassSlots = 1 << PassW;
+
+  logic [PassSlots-1:0] dropped_view;
+  logic [PassSlots-1:0] done_view;
+  logic [PassSlots-1:0] drain_ok_view;
+  logic [PassWordCountW-1:0] words_view[PassSlots];
+  logic [PageIndexW-1:0] head_view[PassSlots];
+  logic [PageIndexW-1:0] tail_view[PassSlots];
+  logic [PassLengthW-1:0] length_view[PassSlots];
+  logic [PageIndexW-1:0] next_page_view[1 << PageIndexW];
+
+  assign dropped_view  = PassSlots'(dropped_q);
+  assign done_view     = PassSlots'(done_q);
+  assign drain_ok_view = PassSlots'(pass_kept & in_job);
+
+  for (genvar page = 0; page < (1 << PageIndexW); page++) begin : g_page_view
+    if (page < BUFFER_PAGES) begin : g_page
+      assign next_page_view[page] = next_page_q[page];
+    end else begin : g_pad
+      assign next_page_view[page] = '0;
+    end
+  end
+
+  for (genvar pass = 0; pass < PassSlots; pass++) begin : g_view
+    if (pass < MaxPasses) begin : g_pass
+      assign words_view[pass]  = words_q[pass];
+      assign head_view[pass]   = head_q[pass];
+      assign tail_view[pass]   = tail_q[pass];
+      assign length_view[pass] = length_q[pass];
+    end else begin : g_pad
+      assign words_view[pass]  = '0;
+      assign head_view[pass]   = '0;
+      assign tail_view[pass]   = '0;
+      assign length_view[pass] = '0;
+    end
+  end
+
   // Current entry
   logic entry_valid_q;
   engine_entry_t entry_q;
@@ -77,8 +119,8 @@ module fj_mq_buffer
   assign entry_pass = {entry_q.slot, entry_engine_q};
   assign entry_word = entry_second_q ? entry_q.word1 : entry_q.word0;
   assign entry_final = entry_q.last && (entry_second_q || !entry_q.two_words);
-  assign entry_dropped = dropped_q[entry_pass];
-  assign entry_words = words_q[entry_pass];
+  assign entry_dropped = dropped_view[entry_pass];
+  assign entry_words = words_view[entry_pass];
   assign need_page = entry_words[PageWordW-1:0] == '0;
   assign drop_now = entry_valid_q && !entry_dropped && need_page && free_count_q == '0;
   assign write_now = entry_valid_q && !entry_dropped && !drop_now;
@@ -139,22 +181,22 @@ module fj_mq_buffer
     end
   end
 
-  // Drop victim: the highest-numbered open pass
-  logic [MaxPasses-1:0] open_passes;
+  // Drop victim: the highest-numbered pass still held, open or terminated
+  logic [MaxPasses-1:0] held_passes;
   logic [PassW-1:0] victim;
   logic [PassWordCountW-1:0] victim_words;
   logic [FreeCountW-1:0] victim_pages;
 
-  assign open_passes = in_job & ~done_q & ~dropped_q;
+  assign held_passes = in_job & ~dropped_q;
 
   always_comb begin
     victim = '0;
     for (int pass = 0; pass < MaxPasses; pass++) begin
-      if (open_passes[pass]) victim = PassW'(pass);
+      if (held_passes[pass]) victim = PassW'(pass);
     end
   end
 
-  assign victim_words = words_q[victim];
+  assign victim_words = words_view[victim];
   assign victim_pages = FreeCountW'(victim_words[PassWordCountW-1:PageWordW]) +
       FreeCountW'(victim_words[PageWordW-1:0] != '0);
 
@@ -171,10 +213,10 @@ module fj_mq_buffer
   logic [PassW-1:0] drain_next_pass;
   logic [1:0] drain_tail;
 
-  assign drain_kept = pass_kept[drain_pass_q] && in_job[drain_pass_q];
-  assign drain_last_word = drain_word_q == words_q[drain_pass_q] - PassWordCountW'(1);
+  assign drain_kept = drain_ok_view[drain_pass_q];
+  assign drain_last_word = drain_word_q == words_view[drain_pass_q] - PassWordCountW'(1);
   assign drain_next_pass = drain_pass_q + PassW'(1);
-  assign drain_tail = length_q[drain_pass_q][1:0];
+  assign drain_tail = length_view[drain_pass_q][1:0];
 
   always_comb begin
     for (int pass = 0; pass < MaxPasses; pass++) begin
@@ -193,7 +235,7 @@ module fj_mq_buffer
   logic [WordW-1:0] ram_read_data;
   logic [PageIndexW-1:0] write_page;
 
-  assign write_page = need_page ? free_head_q : tail_q[entry_pass];
+  assign write_page = need_page ? free_head_q : tail_view[entry_pass];
   assign write_address = {write_page, entry_words[PageWordW-1:0]};
   assign ram_write = write_now;
   assign ram_enable = write_now || drain_read;
@@ -237,10 +279,10 @@ module fj_mq_buffer
           if (entry_words == '0) begin
             head_q[entry_pass] <= free_head_q;
           end else begin
-            next_page_q[tail_q[entry_pass]] <= free_head_q;
+            next_page_q[tail_view[entry_pass]] <= free_head_q;
           end
           tail_q[entry_pass] <= free_head_q;
-          free_head_q <= next_page_q[free_head_q];
+          free_head_q <= next_page_view[free_head_q];
           free_count_q <= free_count_q - FreeCountW'(1);
         end
       end
@@ -255,8 +297,9 @@ module fj_mq_buffer
       if (drop_now) begin
         dropped_q[victim] <= 1'b1;
         dropped_any_q <= 1'b1;
+        if (done_view[victim]) kept_bytes_q <= kept_bytes_q - JobBytesW'(length_view[victim]);
         if (victim_words != '0) begin
-          free_head_q  <= head_q[victim];
+          free_head_q  <= head_view[victim];
           free_count_q <= victim_pages;
         end
       end
@@ -278,18 +321,18 @@ module fj_mq_buffer
     end else if (drain_active_q) begin
       if (!drain_kept) begin
         drain_pass_q <= drain_next_pass;
-        drain_page_q <= head_q[drain_next_pass];
+        drain_page_q <= head_view[drain_next_pass];
         drain_word_q <= '0;
         if (drain_pass_q >= pass_count) drain_active_q <= 1'b0;
       end else if (drain_read) begin
         if (drain_last_word) begin
           drain_pass_q <= drain_next_pass;
-          drain_page_q <= head_q[drain_next_pass];
+          drain_page_q <= head_view[drain_next_pass];
           drain_word_q <= '0;
           if (drain_end) drain_active_q <= 1'b0;
         end else begin
           drain_word_q <= drain_word_q + PassWordCountW'(1);
-          if (drain_word_q[PageWordW-1:0] == '1) drain_page_q <= next_page_q[drain_page_q];
+          if (drain_word_q[PageWordW-1:0] == '1) drain_page_q <= next_page_view[drain_page_q];
         end
       end
     end
@@ -326,5 +369,6 @@ module fj_mq_buffer
   assign pass_length = length_q;
   assign kept_bytes  = kept_bytes_q;
   assign dropped_any = dropped_any_q;
+  assign busy        = entry_valid_q;
 
 endmodule

@@ -98,7 +98,13 @@ module fj_mq_coder
   logic [NumEngines-1:0] engine_valid;
   logic [NumEngines-1:0] engine_ready;
   engine_entry_t [NumEngines-1:0] engine_entry;
+  logic [NumEngines-1:0] engine_idle;
+  logic [MaxPasses-1:0] lane_finished;
   logic lanes_open;
+
+  // Coder buffer outputs used by the engines
+  logic [MaxPasses-1:0] pass_done;
+  logic [MaxPasses-1:0] pass_kept;
 
   assign lanes_open = state_q == CODER_CODE;
 
@@ -109,6 +115,8 @@ module fj_mq_coder
     symbol_t [Lanes-1:0] symbol;
     logic [Lanes-1:0] last;
     logic [Lanes-1:0] none;
+    logic [Lanes-1:0] drop;
+    logic [Lanes-1:0] finished;
 
     for (genvar slot = 0; slot < Lanes; slot++) begin : g_lane
       localparam int unsigned Lane = engine + NumEngines * slot;
@@ -116,35 +124,39 @@ module fj_mq_coder
       assign symbol[slot] = sym.sym[Lane];
       assign last[slot] = sym.sym_last[Lane];
       assign none[slot] = sym.sym_none[Lane];
+      assign drop[slot] = !pass_kept[Lane];
       assign lane_ready[Lane] = ready[slot];
+      assign lane_finished[Lane] = finished[slot];
     end
 
     fj_mq_engine #(
         .LANES(Lanes)
     ) u_engine (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .job_start (job_start),
-        .lanes_open(lanes_open),
-        .lane_valid(valid),
-        .lane_ready(ready),
-        .lane_sym  (symbol),
-        .lane_last (last),
-        .lane_none (none),
-        .out_valid (engine_valid[engine]),
-        .out_ready (engine_ready[engine]),
-        .out_entry (engine_entry[engine])
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .job_start    (job_start),
+        .lanes_open   (lanes_open),
+        .lane_valid   (valid),
+        .lane_ready   (ready),
+        .lane_sym     (symbol),
+        .lane_last    (last),
+        .lane_none    (none),
+        .lane_drop    (drop),
+        .lane_finished(finished),
+        .idle         (engine_idle[engine]),
+        .out_valid    (engine_valid[engine]),
+        .out_ready    (engine_ready[engine]),
+        .out_entry    (engine_entry[engine])
     );
   end
 
   assign sym.sym_ready = lane_ready;
 
   // Coder buffer
-  logic [MaxPasses-1:0] pass_done;
-  logic [MaxPasses-1:0] pass_kept;
   logic [PassLengthW-1:0] pass_length[MaxPasses];
   logic [JobBytesW-1:0] kept_bytes;
   logic dropped_any;
+  logic buffer_busy;
   logic data_start;
   logic drain_credit;
   logic read_valid;
@@ -167,6 +179,7 @@ module fj_mq_coder
       .pass_length (pass_length),
       .kept_bytes  (kept_bytes),
       .dropped_any (dropped_any),
+      .busy        (buffer_busy),
       .drain_start (data_start),
       .drain_credit(drain_credit),
       .read_valid  (read_valid),
@@ -209,7 +222,13 @@ module fj_mq_coder
   logic record_done;
   logic job_coded;
 
-  assign job_coded = state_q == CODER_CODE && stats_done_q && (pass_done | ~in_job) == '1;
+  // A dropped pass is over once its lane has given its last beat and
+  // nothing of it is left in an engine or at the buffer input
+  logic [MaxPasses-1:0] pass_over;
+
+  assign pass_over = pass_done | ~in_job | (~pass_kept & lane_finished);
+  assign job_coded = state_q == CODER_CODE && stats_done_q && pass_over == '1 &&
+      engine_idle == '1 && !buffer_busy;
   assign data_start = state_q == CODER_ADDRESS && alloc_rsp_valid;
   assign record_start = (job_coded && kept_bytes == '0) || (state_q == CODER_DATA && data_done);
 

@@ -148,6 +148,17 @@ module fj_mq_drain
     if (pack_push) queue_q[queue_write_q] <= pack_beat;
   end
 
+  // Read view padded to the queue index range
+  beat_t queue_view[1 << QueueIndexW];
+
+  for (genvar entry = 0; entry < (1 << QueueIndexW); entry++) begin : g_queue_view
+    if (entry < BeatQueueDepth) begin : g_entry
+      assign queue_view[entry] = queue_q[entry];
+    end else begin : g_pad
+      assign queue_view[entry] = '0;
+    end
+  end
+
   // Burst sequencing
   logic burst_active_q;
   logic [BurstW-1:0] burst_left_q;
@@ -259,6 +270,25 @@ module fj_mq_drain
   pass_entry_t pass_entry[2];
   logic [1:0] pass_owned;
 
+  // Read views of the pass state, padded to the pass index range
+  localparam int unsigned PassSlots = 1 << PassW;
+
+  logic       [  PassSlots-1:0] kept_view;
+  logic       [PassLengthW-1:0] length_view[PassSlots];
+  pass_stat_t                   stat_view  [PassSlots];
+
+  assign kept_view = PassSlots'(pass_kept);
+
+  for (genvar pass = 0; pass < PassSlots; pass++) begin : g_pass_view
+    if (pass < MaxPasses) begin : g_pass
+      assign length_view[pass] = pass_length[pass];
+      assign stat_view[pass]   = pass_stat[pass];
+    end else begin : g_pad
+      assign length_view[pass] = '0;
+      assign stat_view[pass]   = '0;
+    end
+  end
+
   // Two pass entries to a beat
   for (genvar half = 0; half < 2; half++) begin : g_entry
     logic [  PassW:0] block_pass;
@@ -273,12 +303,13 @@ module fj_mq_drain
     always_comb begin
       pass_entry[half] = '0;
       pass_entry[half].distortion = {
-        {8{pass_stat[index].distortion[DistW-1]}}, pass_stat[index].distortion
+        {8{stat_view[index].distortion[DistW-1]}}, stat_view[index].distortion
       };
-      pass_entry[half].pass_type = pass_stat[index].pass_type;
-      pass_entry[half].plane = pass_stat[index].plane;
-      pass_entry[half].kept = pass_kept[index];
-      pass_entry[half].length = pass_kept[index] ? pass_length[index] : '0;
+      pass_entry[half].pass_type = stat_view[index].pass_type;
+      pass_entry[half].plane = stat_view[index].plane;
+      pass_entry[half].kept = kept_view[index];
+      pass_entry[half].length = kept_view[index] ? length_view[index] : '0;
+      pass_entry[half].reserved = {4'd0, job.job_index[3:0]};
     end
   end
 
@@ -320,7 +351,7 @@ module fj_mq_drain
 
   // Beat source
   assign beat_valid = burst_active_q && (phase_q == PHASE_RECORD || queue_count_q != '0);
-  assign beat = (phase_q == PHASE_RECORD) ? record_beat : queue_q[queue_read_q];
+  assign beat = (phase_q == PHASE_RECORD) ? record_beat : queue_view[queue_read_q];
   assign queue_pop = phase_q == PHASE_DATA && beat_valid && beat_ready;
 
 endmodule

@@ -1,9 +1,11 @@
 // One folded MQ engine. It keeps the coding state of every pass assigned to
-// it in flops and issues one decision or flush per cycle, picking among its
-// lanes in round robin. A pass issues at most every other cycle, so the
-// interval loop (stages 0 and 1) and the code register loop (stages 2 and 3)
-// each get two cycles. Stage 4 packs the bytes of each pass into 32-bit words
-// and queues them for the coder buffer.
+// it in flops and issues one decision or flush per cycle from any lane with a
+// symbol. A pass issues at most every other cycle, so the interval loop
+// (stages 0 and 1) and the code register loop (stages 2 and 3) each get two
+// cycles, and any two lanes with symbols keep the engine busy every cycle.
+// Stage 4 packs the bytes of each pass into 32-bit words and queues them for
+// the coder buffer. The symbols of a dropped pass are taken and discarded
+// without issuing.
 module fj_mq_engine
   import fj_pkg::*;
   import fj_mq_pkg::*;
@@ -19,12 +21,17 @@ module fj_mq_engine
     input  symbol_t       [LANES-1:0] lane_sym,
     input  logic          [LANES-1:0] lane_last,
     input  logic          [LANES-1:0] lane_none,
+    input  logic          [LANES-1:0] lane_drop,
+    output logic          [LANES-1:0] lane_finished,
+    output logic                      idle,
     output logic                      out_valid,
     input  logic                      out_ready,
     output engine_entry_t             out_entry
 );
 
   localparam int unsigned LaneW = (LANES > 1) ? $clog2(LANES) : 1;
+  localparam int unsigned LaneSlots = 1 << LaneW;
+  localparam int unsigned ContextSlots = 1 << CxW;
   localparam int unsigned InflightW = 3;
   localparam logic [IntervalW-1:0] InitialInterval = 16'h8000;
   localparam logic [CountW-1:0] InitialCount = 4'd12;
@@ -63,22 +70,71 @@ module fj_mq_engine
   endfunction
 
   // Held lane beats
-  logic          [                   LANES-1:0] held_valid_q;
-  logic          [                   LANES-1:0] held_last_q;
-  logic          [                   LANES-1:0] held_none_q;
-  symbol_t       [                   LANES-1:0] held_sym_q;
+  logic    [       LANES-1:0] held_valid_q;
+  logic    [       LANES-1:0] held_last_q;
+  logic    [       LANES-1:0] held_none_q;
+  symbol_t [       LANES-1:0] held_sym_q;
 
   // Pass state
-  logic          [               IntervalW-1:0] interval_q      [           LANES];
-  logic          [                   CodeW-1:0] code_q          [           LANES];
-  logic          [                  CountW-1:0] count_q         [           LANES];
-  logic          [                   ByteW-1:0] byte_q          [           LANES];
-  logic          [                   LANES-1:0] byte_valid_q;
-  logic          [                 3*ByteW-1:0] part_q          [           LANES];
-  logic          [                         1:0] part_count_q    [           LANES];
-  logic          [             PassLengthW-1:0] length_q        [           LANES];
-  logic          [                MqStateW-1:0] context_state_q [           LANES] [NumCx];
-  logic          [                   NumCx-1:0] context_mps_q   [           LANES];
+  logic    [   IntervalW-1:0] interval_q        [    LANES];
+  logic    [       CodeW-1:0] code_q            [    LANES];
+  logic    [      CountW-1:0] count_q           [    LANES];
+  logic    [       ByteW-1:0] byte_q            [    LANES];
+  logic    [       LANES-1:0] byte_valid_q;
+  logic    [     3*ByteW-1:0] part_q            [    LANES];
+  logic    [             1:0] part_count_q      [    LANES];
+  logic    [ PassLengthW-1:0] length_q          [    LANES];
+  logic    [    MqStateW-1:0] context_state_q   [    LANES] [       NumCx];
+  logic    [       NumCx-1:0] context_mps_q     [    LANES];
+
+  // Read views of the lane state, padded to the slot index range
+  symbol_t [   LaneSlots-1:0] held_sym_view;
+  logic    [   LaneSlots-1:0] held_none_view;
+  logic    [   LaneSlots-1:0] byte_valid_view;
+  logic    [   IntervalW-1:0] interval_view     [LaneSlots];
+  logic    [       CodeW-1:0] code_view         [LaneSlots];
+  logic    [      CountW-1:0] count_view        [LaneSlots];
+  logic    [       ByteW-1:0] byte_view         [LaneSlots];
+  logic    [     3*ByteW-1:0] part_view         [LaneSlots];
+  logic    [             1:0] part_count_view   [LaneSlots];
+  logic    [ PassLengthW-1:0] length_view       [LaneSlots];
+  logic    [    MqStateW-1:0] context_state_view[LaneSlots] [ContextSlots];
+  logic    [ContextSlots-1:0] context_mps_view  [LaneSlots];
+
+  assign held_none_view  = LaneSlots'(held_none_q);
+  assign byte_valid_view = LaneSlots'(byte_valid_q);
+
+  for (genvar lane = 0; lane < LaneSlots; lane++) begin : g_view
+    if (lane < LANES) begin : g_lane
+      assign held_sym_view[lane]   = held_sym_q[lane];
+      assign interval_view[lane]   = interval_q[lane];
+      assign code_view[lane]       = code_q[lane];
+      assign count_view[lane]      = count_q[lane];
+      assign byte_view[lane]       = byte_q[lane];
+      assign part_view[lane]       = part_q[lane];
+      assign part_count_view[lane] = part_count_q[lane];
+      assign length_view[lane]     = length_q[lane];
+      for (genvar cx = 0; cx < ContextSlots; cx++) begin : g_context
+        if (cx < NumCx) begin : g_used
+          assign context_state_view[lane][cx] = context_state_q[lane][cx];
+        end else begin : g_pad
+          assign context_state_view[lane][cx] = '0;
+        end
+      end
+      assign context_mps_view[lane] = ContextSlots'(context_mps_q[lane]);
+    end else begin : g_pad
+      assign held_sym_view[lane]      = '0;
+      assign interval_view[lane]      = '0;
+      assign code_view[lane]          = '0;
+      assign count_view[lane]         = '0;
+      assign byte_view[lane]          = '0;
+      assign part_view[lane]          = '0;
+      assign part_count_view[lane]    = '0;
+      assign length_view[lane]        = '0;
+      assign context_state_view[lane] = '{default: '0};
+      assign context_mps_view[lane]   = '0;
+    end
+  end
 
   // Stage registers
   logic                                         s1_valid_q;
@@ -141,20 +197,40 @@ module fj_mq_engine
   logic          [                MqStateW-1:0] table_next_lps;
   logic                                         table_switch;
 
-  assign inflight = InflightW'(s1_valid_q) + InflightW'(s2_valid_q) + InflightW'(s3_valid_q) +
-      InflightW'(s4_valid_q);
-  assign credit_ok = (EngineQueueW + 1)'(queue_count_q) + (EngineQueueW + 1)'(inflight) <
-      (EngineQueueW + 1)'(EngineQueueDepth);
+  // Output queue credit, registered off the issue path. It counts the
+  // decisions that will be in stages 1 to 4 next cycle, each of which can
+  // push one entry.
+  logic                                         credit_q;
 
-  // A pass that issued last cycle waits one cycle
+  assign inflight = InflightW'(issue) + InflightW'(s1_valid_q) + InflightW'(s2_valid_q) +
+      InflightW'(s3_valid_q);
+  assign credit_ok = credit_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      credit_q <= 1'b0;
+    end else begin
+      credit_q <= (EngineQueueW + 1)'(queue_count_q) + (EngineQueueW + 1)'(queue_push) -
+          (EngineQueueW + 1)'(queue_pop) + (EngineQueueW + 1)'(inflight) <
+          (EngineQueueW + 1)'(EngineQueueDepth);
+    end
+  end
+
+  // A pass that issued last cycle waits one cycle, and a dropped pass never issues
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      eligible[lane] = held_valid_q[lane] && credit_ok &&
+      eligible[lane] = held_valid_q[lane] && !lane_drop[lane] && credit_ok &&
           !(s1_valid_q && s1_slot_q == LaneW'(lane));
     end
   end
 
-  // Round robin pick
+  // Pick: the pass that issued two cycles ago goes again when it can, so that
+  // a dense pass keeps every other cycle, and otherwise round robin. A plain
+  // round robin gives a dense pass only a third of the cycles beside two others.
+  logic [LaneSlots-1:0] eligible_view;
+
+  assign eligible_view = LaneSlots'(eligible);
+
   always_comb begin
     logic             found_upper;
     logic [LaneW-1:0] pick_upper;
@@ -174,23 +250,46 @@ module fj_mq_engine
       end
     end
     issue_slot = found_upper ? pick_upper : pick_any;
+    if (s2_valid_q && eligible_view[s2_slot_q]) issue_slot = s2_slot_q;
   end
 
+  // A held beat leaves when it issues, except a last decision, which stays
+  // as the pass flush. A dropped pass's beats leave one per cycle unissued.
+  logic [LANES-1:0] held_discard;
+  logic [LANES-1:0] held_final;
+
   always_comb begin
-    held_pop = '0;
-    if (issue && (held_none_q[issue_slot] || !held_last_q[issue_slot])) begin
-      held_pop[issue_slot] = 1'b1;
+    for (int lane = 0; lane < LANES; lane++) begin
+      held_pop[lane] = issue && issue_slot == LaneW'(lane) &&
+          (held_none_q[lane] || !held_last_q[lane]);
     end
   end
 
-  assign lane_ready = {LANES{lanes_open}} & (~held_valid_q | held_pop);
+  assign held_discard = held_valid_q & lane_drop;
+  assign held_final   = (held_pop | held_discard) & held_last_q;
+
+  assign lane_ready   = {LANES{lanes_open}} & (~held_valid_q | held_pop | held_discard);
+
+  // Lanes whose last beat has left in this job
+  logic [LANES-1:0] finished_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || job_start) begin
+      finished_q <= '0;
+    end else begin
+      finished_q <= finished_q | held_final;
+    end
+  end
+
+  assign lane_finished = finished_q;
+  assign idle = !s1_valid_q && !s2_valid_q && !s3_valid_q && !s4_valid_q && queue_count_q == '0;
 
   // Stage 0: context read and table
-  assign issue_sym = held_sym_q[issue_slot];
+  assign issue_sym = held_sym_view[issue_slot];
   assign issue_cx = (issue_sym.cx < CxW'(NumCx)) ? issue_sym.cx : '0;
-  assign issue_flush = held_none_q[issue_slot];
-  assign issue_state = context_state_q[issue_slot][issue_cx];
-  assign issue_mps = context_mps_q[issue_slot][issue_cx];
+  assign issue_flush = held_none_view[issue_slot];
+  assign issue_state = context_state_view[issue_slot][issue_cx];
+  assign issue_mps = context_mps_view[issue_slot][issue_cx];
 
   fj_mq_table u_table (
       .state     (issue_state),
@@ -215,7 +314,7 @@ module fj_mq_engine
           held_last_q[lane]  <= lane_last[lane] || lane_none[lane];
           held_none_q[lane]  <= lane_none[lane];
           held_sym_q[lane]   <= lane_sym[lane];
-        end else if (held_pop[lane]) begin
+        end else if (held_pop[lane] || held_discard[lane]) begin
           held_valid_q[lane] <= 1'b0;
         end else if (issue && issue_slot == LaneW'(lane)) begin
           // Last decision issued: the beat stays as the pass flush
@@ -252,7 +351,7 @@ module fj_mq_engine
   logic                 s1_renormalize;
   logic [   ShiftW-1:0] s1_shift;
 
-  assign s1_interval   = interval_q[s1_slot_q];
+  assign s1_interval   = interval_view[s1_slot_q];
   assign s1_difference = s1_interval - s1_qe_q;
   assign s1_exchange   = s1_difference < s1_qe_q;
 
@@ -297,8 +396,8 @@ module fj_mq_engine
   logic               s2_first_out;
   logic [ ShiftW-1:0] s2_first_shift;
 
-  assign s2_code = code_q[s2_slot_q];
-  assign s2_count = count_q[s2_slot_q];
+  assign s2_code = code_view[s2_slot_q];
+  assign s2_count = count_view[s2_slot_q];
   assign s2_low_sum = {1'b0, s2_code[IntervalW-1:0]} + {1'b0, s2_interval_q};
 
   always_comb begin
@@ -347,7 +446,7 @@ module fj_mq_engine
   logic      [3*ByteW-1:0] s3_emit_bytes;
   logic      [        1:0] s3_emit_count;
 
-  assign s3_byte  = byte_q[s3_slot_q];
+  assign s3_byte  = byte_view[s3_slot_q];
   assign s3_first = byte_out(s3_byte, s3_code_q);
 
   always_comb begin
@@ -372,7 +471,7 @@ module fj_mq_engine
     end
 
     // The byte before the codeword start is never emitted, nor a final 0xFF
-    s3_emit_valid[0] = s3_first_out_q && byte_valid_q[s3_slot_q];
+    s3_emit_valid[0] = s3_first_out_q && byte_valid_view[s3_slot_q];
     s3_emit_valid[1] = s3_first_out_q && s3_second_out;
     s3_emit_valid[2] = s3_flush_q && s3_new_byte != StuffedByte;
 
@@ -416,12 +515,12 @@ module fj_mq_engine
   logic [            2:0] s4_rest;
   logic [PassLengthW-1:0] s4_length;
 
-  assign s4_merged = {24'd0, part_q[s4_slot_q]} |
-      ({24'd0, s4_bytes_q} << (ByteW * part_count_q[s4_slot_q]));
-  assign s4_total = 3'(part_count_q[s4_slot_q]) + 3'(s4_byte_count_q);
+  assign s4_merged = {24'd0, part_view[s4_slot_q]} |
+      ({24'd0, s4_bytes_q} << (ByteW * part_count_view[s4_slot_q]));
+  assign s4_total = 3'(part_count_view[s4_slot_q]) + 3'(s4_byte_count_q);
   assign s4_full = s4_total >= 3'd4;
   assign s4_rest = s4_total - 3'd4;
-  assign s4_length = length_q[s4_slot_q] + PassLengthW'(s4_byte_count_q);
+  assign s4_length = length_view[s4_slot_q] + PassLengthW'(s4_byte_count_q);
 
   always_comb begin
     queue_push = s4_valid_q && (s4_full || s4_flush_q);

@@ -74,9 +74,16 @@ module fj_t1_coder
   logic                                                 stat_last;
   pass_stat_t                                           stat;
 
-  // Job intake and handoff to the MQ coders
+  // Job intake and handoff to the MQ coders. The ready is low in reset.
+  logic                                                 alive;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) alive <= 1'b0;
+    else alive <= 1'b1;
+  end
+
   assign job_valid = job.valid;
-  assign job_ready = state == CODER_IDLE;
+  assign job_ready = alive && state == CODER_IDLE;
   assign job.ready = job_ready;
   assign handoff_ready = sym.job_ready;
   assign sym.job_valid = handoff_valid;
@@ -93,7 +100,7 @@ module fj_t1_coder
       if (handoff_valid && handoff_ready) handoff_valid <= 1'b0;
       unique case (state)
         CODER_IDLE: begin
-          if (job_valid) begin
+          if (job_valid && job_ready) begin
             state <= CODER_PREPARE;
             handoff_valid <= 1'b1;
           end
@@ -109,7 +116,7 @@ module fj_t1_coder
           end
         end
         CODER_FINISH: begin
-          if (!wrap && !stats_busy && lane_closing == '0 && !handoff_valid) state <= CODER_IDLE;
+          if (!wrap && lane_closing == '0 && !handoff_valid) state <= CODER_IDLE;
         end
         default: state <= CODER_IDLE;
       endcase
@@ -165,8 +172,9 @@ module fj_t1_coder
       .column_pop  (column_pop)
   );
 
-  // Scan stall: every lane of the job must take a whole coefficient
-  assign scan_enable = (lane_active & ~lane_room) == '0;
+  // Scan stall: every lane of the job must take a whole coefficient, and the
+  // job's end waits until the previous job's statistics have gone out
+  assign scan_enable = (lane_active & ~lane_room) == '0 && !(final_q && stats_busy);
 
   fj_t1_scan u_scan (
       .clk         (clk),
@@ -269,8 +277,18 @@ module fj_t1_coder
       .busy        (stats_busy)
   );
 
-  assign stat_ready = sym.stat_ready && handed_off;
-  assign sym.stat_valid = stat_valid && handed_off;
+  // Statistics go out once the MQ coder holds their job. The next job's
+  // handoff comes only after that, so any handoff after the scan end is theirs.
+  logic stats_job_taken;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) stats_job_taken <= 1'b0;
+    else if (wrap) stats_job_taken <= handed_off || handoff_taken;
+    else if (handoff_taken) stats_job_taken <= 1'b1;
+  end
+
+  assign stat_ready = sym.stat_ready && stats_job_taken;
+  assign sym.stat_valid = stat_valid && stats_job_taken;
   assign sym.stat = stat;
   assign sym.stat_last = stat_last;
 

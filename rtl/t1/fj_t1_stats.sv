@@ -1,5 +1,6 @@
 // Distortion reduction of every pass of a job, and the statistics beats that
-// go out in lane order once the scan is over
+// go out in lane order once the scan is over. The sums are copied at the end
+// of the scan, so the next job's scan can start while they go out.
 module fj_t1_stats
   import fj_pkg::*;
   import fj_t1_pkg::*;
@@ -25,7 +26,11 @@ module fj_t1_stats
     output logic busy
 );
 
-  logic signed [    DistW-1:0] total      [NumPassSlots];
+  logic signed [    DistW-1:0] total      [  NumPassSlots];
+  logic signed [    DistW-1:0] held       [  NumPassSlots];
+  logic signed [    DistW-1:0] held_view  [1 << PassSlotW];
+  logic        [    PassW-1:0] held_count;
+  logic        [   PlaneW-1:0] held_top;
   logic                        sending;
   logic        [    PassW-1:0] lane;
   logic        [PassSlotW-1:0] pass_slot;
@@ -47,9 +52,26 @@ module fj_t1_stats
     end
   end
 
+  // Sums of the finished scan, and their read view sized to the pass slot index
+  always_ff @(posedge clk) begin
+    if (begin_stats) begin
+      held <= total;
+      held_count <= pass_count;
+      held_top <= top_plane;
+    end
+  end
+
+  for (genvar s = 0; s < (1 << PassSlotW); s++) begin : g_view
+    if (s < NumPassSlots) begin : g_slot
+      assign held_view[s] = held[s];
+    end else begin : g_pad
+      assign held_view[s] = '0;
+    end
+  end
+
   // Beat sequencing
   assign issue = sending && (!stat_valid || stat_ready);
-  assign last_lane = lane == pass_count - 1'b1;
+  assign last_lane = lane == held_count - 1'b1;
 
   always_comb begin
     unique case (pass_type)
@@ -98,9 +120,9 @@ module fj_t1_stats
   always_ff @(posedge clk) begin
     if (issue) begin
       stat.pass_index <= pass_index;
-      stat.plane <= top_plane - plane_step;
+      stat.plane <= held_top - plane_step;
       stat.pass_type <= type_label;
-      stat.distortion <= total[pass_slot];
+      stat.distortion <= held_view[pass_slot];
     end
   end
 

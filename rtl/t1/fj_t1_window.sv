@@ -18,9 +18,10 @@ module fj_t1_window
     output neighbourhood_t                 view
 );
 
-  // Entry 0 is the row above, 1 to 4 the stripe rows, 5 the insignificant row below
-  localparam int unsigned NumEntries = StripeRows + 2;
+  // Entry 0 is the row above, 1 to 4 the stripe rows, and the rest up to the
+  // index range the insignificant row below
   localparam int unsigned EntryW = 3;
+  localparam int unsigned NumEntries = 1 << EntryW;
 
   typedef struct packed {
     logic                 sign;
@@ -99,9 +100,11 @@ module fj_t1_window
       middle_entry[r+1] = row_entry(middle, r);
       right_entry[r+1]  = row_entry(right, r);
     end
-    left_entry[NumEntries-1]   = '0;
-    middle_entry[NumEntries-1] = '0;
-    right_entry[NumEntries-1]  = '0;
+    for (int e = StripeRows + 1; e < NumEntries; e++) begin
+      left_entry[e]   = '0;
+      middle_entry[e] = '0;
+      right_entry[e]  = '0;
+    end
   end
 
   // Three rows around the coefficient

@@ -50,6 +50,7 @@ constexpr uint64_t kMemBytes = 32ull << 20;
 constexpr uint64_t kCodedBase = 0x00400000;
 constexpr uint64_t kRecordBase = 0x00010000;
 constexpr uint64_t kStallCycles = 200000;
+constexpr int kAbandoned = -2;  // owner of writes and allocations of a job cut by a reset
 
 // Bit fields of the flat ports, narrow or wide
 template <class T>
@@ -248,7 +249,7 @@ struct Block {
   bool error = false;
   bool overflow = false;
   int slot = -1;
-  bool perf_set_lossless = false;
+  int perf_set = -1;  // throughput set of the block, or none
 };
 
 // Per-job expectations built from the model
@@ -303,6 +304,8 @@ struct Settings {
   bool trace_jobs = false;
   int dump_limit = 8;
   int buffer_pages = kBufferPages;
+  bool in_order = false;  // blocks are given in their order, not picked at random
+  int coders = kCoders;   // jobs go to the first coders only
 };
 
 class Bench : public fj::Agent {
@@ -367,16 +370,54 @@ class Bench : public fj::Agent {
     commit_alloc(tick);
     commit_events(tick);
     commit_monitor(tick);
+    commit_scan(tick);
   }
 
   void final_checks();
   void print_throughput() const;
+  uint64_t jobs_below_target() const;
+
+  // A reset forgets every job in flight: their blocks are offered again from
+  // the interrupted job, and writes and allocations of those jobs are not checked
+  void reset() override {
+    for (int c = 0; c < kCoders; c++) {
+      if (presented_[c] >= 0) blocks_[presented_[c]].job_in_flight = false;
+      presented_[c] = -1;
+      for (const auto& held : in_flight_[c]) {
+        Block& block = blocks_[held.first];
+        block.job_in_flight = false;
+        block.results[held.second] = JobResult();
+        interrupted_jobs_++;
+      }
+      in_flight_[c].clear();
+      monitor_jobs_[c].clear();
+      slot_pipe_[c].clear();
+      for (int lane = 0; lane < kLanes; lane++) {
+        lane_open_[c][lane] = LaneRecord();
+        lane_done_[c][lane].clear();
+      }
+      stat_open_[c].clear();
+      stat_done_[c].clear();
+      scan_[c] = ScanTrack();
+    }
+    for (Burst& burst : bursts_)
+      if (burst.owner_block < 0) burst.owner_block = kAbandoned;
+    for (auto& [addr, entry] : allocs_)
+      if (entry.owner_block < 0) entry.owner_block = kAbandoned;
+    w_queue_.clear();
+    for (auto& queue : b_queue_) queue.clear();
+    b_presented_ = -1;
+    alloc_pipe_.clear();
+    done_seen_ = false;
+  }
+
+  uint64_t interrupted_jobs() const { return interrupted_jobs_; }
 
  private:
   // Jobs and completion
   void drive_jobs(const fj::Tick& tick) {
     for (int c = 0; c < kCoders; c++) {
-      const bool coder_free = !settings_.one_job_per_coder || in_flight_[c].empty();
+      const bool coder_free = (!settings_.one_job_per_coder || in_flight_[c].empty()) && c < settings_.coders;
       if (presented_[c] < 0 && coder_free && !tick.in_reset && rng_.chance(settings_.job_rate)) {
         std::vector<int> ready;
         int started = 0;
@@ -394,7 +435,8 @@ class Bench : public fj::Agent {
         }
         if (!candidates.empty()) {
           // prefer the oldest blocks so that slots turn over
-          const int pick = candidates[rng_.below(std::min<size_t>(candidates.size(), 8))];
+          const int pick = settings_.in_order ? candidates[0]
+                                              : candidates[rng_.below(std::min<size_t>(candidates.size(), 8))];
           Block& block = blocks_[pick];
           if (block.slot < 0) {
             block.slot = free_slot();
@@ -674,6 +716,36 @@ class Bench : public fj::Agent {
 
   void match_monitor(int c);
 
+  // Gaps between the last coefficient of a job and the first of the next one
+  struct ScanTrack {
+    uint64_t last_coef = 0;
+    bool any_coef = false;
+    bool ended = false;
+    uint64_t end_coef = 0;
+  };
+
+  void commit_scan(const fj::Tick& tick) {
+    for (int c = 0; c < kCoders; c++) {
+      ScanTrack& track = scan_[c];
+      if (get_bits(top_.mon_coef, c, 1)) {
+        if (track.ended) gaps_.push_back(tick.cycle - track.end_coef - 1);
+        track.ended = false;
+        track.last_coef = tick.cycle;
+        track.any_coef = true;
+      }
+      if (get_bits(top_.mon_scan_end, c, 1) && track.any_coef) {
+        track.ended = true;
+        track.end_coef = track.last_coef;
+      }
+    }
+  }
+
+  ScanTrack scan_[kCoders];
+
+ public:
+  std::vector<uint64_t> gaps_;
+
+ private:
   fj::Sim<Vfj_coder_tb>& sim_;
   Vfj_coder_tb& top_;
   std::vector<Block>& blocks_;
@@ -724,6 +796,7 @@ class Bench : public fj::Agent {
 
   int overflow_events_[kChannels] = {};
   int outside_errors_ = 0;
+  uint64_t interrupted_jobs_ = 0;
 
   LaneRecord lane_open_[kCoders][kLanes];
   std::deque<LaneRecord> lane_done_[kCoders][kLanes];
@@ -740,8 +813,12 @@ class Bench : public fj::Agent {
     uint64_t engine_busy = 0;
     uint64_t engine_window = 0;
     uint64_t jobs = 0;
+    uint64_t bound_cycles = 0;  // cycles at the rate bound of each job
+    double lowest_ratio = 1e9;
+    uint64_t jobs_below = 0;    // jobs under 90% of their bound
   };
-  Throughput perf_[2];
+  static constexpr int kPerfSets = 3;
+  Throughput perf_[kPerfSets];
 };
 
 // Which job of which block owns a record byte that coder `tag` writes
@@ -797,7 +874,7 @@ bool Bench::attribute_writes(Block& block, int j, int coder, uint64_t data_addr,
   int count = 0;
   for (size_t i = 0; i < bursts_.size(); i++) {
     Burst& burst = bursts_[i];
-    if (burst.tag != coder || burst.owner_block >= 0) continue;
+    if (burst.tag != coder || burst.owner_block != -1) continue;
     const uint64_t end = burst.addr + 16ull * burst.beats;
     const bool in_record = burst.addr < job.record_addr + kRecordBytes && end > job.record_addr;
     const bool in_data = data_span && burst.addr < data_addr + data_span && end > data_addr;
@@ -849,7 +926,10 @@ void Bench::check_job(Block& block, int j, int coder, bool error, uint64_t first
   uint64_t data_span = 0;
   if (alloc != allocs_.end()) {
     AllocEntry& entry = alloc->second;
-    if (entry.owner_block >= 0) {
+    if (entry.owner_block == kAbandoned) {
+      sim_.error("%s: coded-area address 0x%" PRIx64 " was allocated to a job cut by a reset", where.c_str(),
+                 data_addr);
+    } else if (entry.owner_block >= 0) {
       sim_.error("%s: coded-area address 0x%" PRIx64 " already used by block %d job %d", where.c_str(), data_addr,
                  blocks_[entry.owner_block].jobs[0].block_index, entry.owner_job);
     } else {
@@ -890,7 +970,8 @@ void Bench::check_job(Block& block, int j, int coder, bool error, uint64_t first
     if (entry_kept && dropped)
       sim_.error("%s: pass %d kept after a dropped pass", where.c_str(), k);
     if (!entry_kept) dropped = true;
-    const uint32_t expect_tail = (static_cast<uint32_t>(pass.plane) << 17) | (static_cast<uint32_t>(pass.type) << 22);
+    const uint32_t expect_tail = (static_cast<uint32_t>(pass.plane) << 17) | (static_cast<uint32_t>(pass.type) << 22) |
+                                 (static_cast<uint32_t>(job.job_index) << 24);
     if ((word0 & 0xfffe0000u) != expect_tail)
       sim_.error("%s: pass %d entry 0x%08x, expected plane %d type %d (0x%08x in bits 31:17)", where.c_str(), k,
                  word0, pass.plane, pass.type, expect_tail);
@@ -1093,8 +1174,10 @@ void Bench::match_monitor(int c) {
       engine_last[g] = 0;
     }
     uint64_t decisions = 0;
+    uint64_t busiest_pass = 0;
     for (int i = 0; i < e.count; i++) {
       LaneRecord record = lane_done_[c][i].front();
+      busiest_pass = std::max<uint64_t>(busiest_pass, record.decisions.size());
       lane_done_[c][i].pop_front();
       const CodedPass& pass = block.coded.passes[e.first_pass + i];
       monitor_passes_++;
@@ -1146,20 +1229,31 @@ void Bench::match_monitor(int c) {
     }
     monitor_jobs_[c].pop_front();
 
-    // throughput sets: 0 whole lossless blocks, 1 the top planes only
-    const int set = block.perf_set_lossless ? 0 : 1;
-    if (settings_.perf && e.count > 0 && block.code.width == 64 && block.code.height == 64) {
-      Throughput& perf = perf_[set];
+    // throughput sets: 0 whole lossless blocks, 1 the top planes only, 2 a 10:1 pass mix
+    if (settings_.perf && e.count > 0 && block.perf_set >= 0 && block.perf_set < kPerfSets) {
+      Throughput& perf = perf_[block.perf_set];
+      const uint64_t coefficients = static_cast<uint64_t>(block.code.width) * block.code.height;
       perf.jobs++;
-      perf.coefficients += static_cast<uint64_t>(block.code.width) * block.code.height;
+      perf.coefficients += coefficients;
       perf.scan_cycles += scan_end - block.results[j].accept_cycle + 1;
       perf.decisions += decisions;
+      uint64_t busiest_engine = 0;
       for (int g = 0; g < kEngines; g++) {
         if (!engine_decisions[g]) continue;
+        busiest_engine = std::max(busiest_engine, engine_decisions[g]);
         perf.engine_busy += engine_decisions[g];
         perf.engine_window += engine_last[g] - engine_first[g] + 1;
       }
-      if (last_any >= first_any) perf.job_cycles += last_any - block.results[j].accept_cycle + 1;
+      // one decision per cycle per engine, two cycles per decision of a pass, one coefficient per cycle
+      const uint64_t bound = std::max({coefficients, busiest_engine, 2 * busiest_pass});
+      if (last_any >= first_any) {
+        const uint64_t cycles = last_any - block.results[j].accept_cycle + 1;
+        perf.job_cycles += cycles;
+        perf.bound_cycles += bound;
+        const double ratio = static_cast<double>(bound) / static_cast<double>(cycles);
+        perf.lowest_ratio = std::min(perf.lowest_ratio, ratio);
+        if (ratio < 0.9) perf.jobs_below++;
+      }
     }
   }
 }
@@ -1182,12 +1276,12 @@ void Bench::final_checks() {
     }
   int unowned = 0;
   for (const Burst& burst : bursts_)
-    if (burst.owner_block < 0 && unowned++ < 3)
+    if (burst.owner_block == -1 && unowned++ < 3)
       sim_.error("write burst of coder %d at 0x%" PRIx64 " (%d beats) belongs to no completed job", burst.tag,
                  burst.addr, burst.beats);
   int unused = 0;
   for (const auto& [addr, entry] : allocs_)
-    if (entry.owner_block < 0 && unused++ < 3)
+    if (entry.owner_block == -1 && unused++ < 3)
       sim_.error("coded area at 0x%" PRIx64 " (%" PRIu64 " bytes, channel %u) is used by no job", addr, entry.bytes,
                  entry.channel);
   bool channel_overflow[kChannels] = {};
@@ -1214,20 +1308,30 @@ void Bench::final_checks() {
 }
 
 void Bench::print_throughput() const {
-  const char* names[2] = {"lossless 64x64, 16 planes, whole-block jobs", "64x64, top 3 planes (about 10:1)"};
-  for (int set = 0; set < 2; set++) {
+  const char* names[kPerfSets] = {"lossless 64x64, 16 planes, whole-block jobs", "64x64, top 3 planes",
+                                  "64x64, 10:1 pass mix (5 to 8 decisions per coefficient)"};
+  for (int set = 0; set < kPerfSets; set++) {
     const Throughput& perf = perf_[set];
     if (!perf.jobs) continue;
     std::printf("THROUGHPUT %s: %" PRIu64 " jobs\n", names[set], perf.jobs);
-    std::printf("THROUGHPUT   context formation: %.3f coefficients per cycle per coder (target 1)\n",
+    std::printf("THROUGHPUT   context formation: %.3f coefficients per cycle per coder\n",
                 static_cast<double>(perf.coefficients) / static_cast<double>(perf.scan_cycles));
-    std::printf("THROUGHPUT   MQ engines: %.3f decisions per cycle per busy engine (target 1), %.2f decisions per "
-                "coefficient\n",
+    std::printf("THROUGHPUT   MQ engines: %.3f decisions per cycle per busy engine, %.2f decisions per coefficient\n",
                 static_cast<double>(perf.engine_busy) / static_cast<double>(perf.engine_window),
                 static_cast<double>(perf.decisions) / static_cast<double>(perf.coefficients));
-    std::printf("THROUGHPUT   job from accept to last symbol: %.3f coefficients per cycle per coder\n",
-                static_cast<double>(perf.coefficients) / static_cast<double>(perf.job_cycles));
+    std::printf("THROUGHPUT   coder: %.3f coefficients per cycle from job accept to last symbol, bound %.3f, "
+                "%.1f%% of the bound (lowest job %.1f%%, %" PRIu64 " jobs under 90%%)\n",
+                static_cast<double>(perf.coefficients) / static_cast<double>(perf.job_cycles),
+                static_cast<double>(perf.coefficients) / static_cast<double>(perf.bound_cycles),
+                100.0 * static_cast<double>(perf.bound_cycles) / static_cast<double>(perf.job_cycles),
+                100.0 * perf.lowest_ratio, perf.jobs_below);
   }
+}
+
+uint64_t Bench::jobs_below_target() const {
+  uint64_t below = 0;
+  for (const Throughput& perf : perf_) below += perf.jobs_below;
+  return below;
 }
 
 // Block contents
@@ -1355,7 +1459,7 @@ void make_jobs(fj::Rng& rng, Block& block, Split split, uint32_t record_addr) {
 }
 
 void add_block(fj::Rng& rng, std::vector<Block>& blocks, Kind kind, int width, int height, Split split,
-               uint32_t& record_next, bool lossless_set = false) {
+               uint32_t& record_next, int perf_set = -1) {
   Block block;
   block.id = static_cast<int>(blocks.size());
   block.kind = kind;
@@ -1365,7 +1469,7 @@ void add_block(fj::Rng& rng, std::vector<Block>& blocks, Kind kind, int width, i
   block.code.coefficients = make_coefficients(rng, kind, width, height);
   block.planes = fj_model::count_planes(block.code.coefficients);
   block.coded = fj_model::encode_block(block.code);
-  block.perf_set_lossless = lossless_set;
+  block.perf_set = perf_set;
   make_jobs(rng, block, split, record_next);
   record_next += kRecordBytes * static_cast<uint32_t>(rng.range(1, 2));
   blocks.push_back(std::move(block));
@@ -1398,6 +1502,14 @@ int main(int argc, char** argv) {
   sim.plusarg("mode", mode);
   uint64_t scale = 1;
   sim.plusarg("scale", scale);
+  // The short case: one small job, a reset in the middle of the next, that job
+  // offered again in the first cycle after the reset, and one more small job
+  uint64_t short_run = 0;
+  sim.plusarg("short", short_run);
+  uint64_t gap_bound = 0;
+  const bool check_gap = sim.plusarg("gap_bound", gap_bound);
+  uint64_t rate_target = 0;
+  sim.plusarg("rate_target", rate_target);
 
   if (!sim.check(sim->job_bits == kJobBits, "job_t is %d bits, the harness expects %d", sim->job_bits, kJobBits))
     return sim.finish();
@@ -1415,7 +1527,15 @@ int main(int argc, char** argv) {
   Settings settings;
   settings.buffer_pages = static_cast<int>(buffer_pages);
 
-  if (mode == "tiny") {
+  if (short_run) {
+    settings.one_job_per_coder = true;
+    settings.in_order = true;
+    settings.coders = 1;
+    settings.job_rate = 1.0;
+    add_block(rng, blocks, Kind::kLaplace, 8, 8, Split::kWhole, record_next);
+    add_block(rng, blocks, Kind::kFull16, 32, 32, Split::kWhole, record_next);
+    add_block(rng, blocks, Kind::kSparse, 16, 16, Split::kWhole, record_next);
+  } else if (mode == "tiny") {
     // one small block at a time
     settings.one_job_per_coder = true;
     settings.blocks_at_once = 1;
@@ -1468,7 +1588,7 @@ int main(int argc, char** argv) {
     settings.alloc_delay_max = 0;
     settings.b_delay_max = 2;
     for (int i = 0; i < 12; i++)
-      add_block(rng, blocks, i % 2 ? Kind::kFull16 : Kind::kRampPlanes, 64, 64, Split::kWhole, record_next, true);
+      add_block(rng, blocks, i % 2 ? Kind::kFull16 : Kind::kRampPlanes, 64, 64, Split::kWhole, record_next, 0);
     for (int i = 0; i < 24; i++) {
       // about 10:1: the top three planes of a typical block
       Block block;
@@ -1493,9 +1613,40 @@ int main(int argc, char** argv) {
       block.coded_passes = passes_of_job(block.planes, block.planes - 1, static_cast<int>(only.plane_count));
       for (auto& layer : only.layer_passes) layer = std::min<uint32_t>(layer, block.coded_passes);
       only.layer_passes[3] = static_cast<uint32_t>(block.coded_passes);
+      block.perf_set = 1;
       record_next += kRecordBytes;
       blocks.push_back(std::move(block));
     }
+    for (int i = 0; i < 16; i++) {
+      // about 10:1: the top planes that give five to eight decisions per coefficient
+      add_block(rng, blocks, Kind::kLaplace, 64, 64, Split::kWhole, record_next, 2);
+      Block& block = blocks.back();
+      int keep = block.planes;
+      uint64_t decisions = 0;
+      for (int planes = 1; planes <= block.planes; planes++) {
+        decisions = 0;
+        for (int k = 0; k < 3 * planes - 2; k++) decisions += block.coded.passes[k].decisions.size();
+        if (decisions >= 5 * 4096) {
+          keep = planes;
+          break;
+        }
+      }
+      Job& only = block.jobs[0];
+      only.plane_count = static_cast<uint32_t>(keep);
+      block.coded_passes = passes_of_job(block.planes, block.planes - 1, keep);
+      for (auto& layer : only.layer_passes) layer = std::min<uint32_t>(layer, block.coded_passes);
+      only.layer_passes[3] = static_cast<uint32_t>(block.coded_passes);
+    }
+  } else if (mode == "gap") {
+    // Back-to-back small jobs, each offered as soon as the coder takes jobs
+    settings.job_rate = 1.0;
+    settings.aw_ready = 1.0;
+    settings.w_ready = 1.0;
+    settings.alloc_ready = 1.0;
+    settings.done_ready = 1.0;
+    settings.alloc_delay_max = 0;
+    settings.b_delay_max = 2;
+    for (int i = 0; i < 96; i++) add_block(rng, blocks, Kind::kLaplace, 8, 8, Split::kWhole, record_next);
   } else {
     // The scheduler gives a coder its next job once the last one is done. The overlap
     // mode offers jobs whenever the coder's ready is high.
@@ -1570,6 +1721,18 @@ int main(int argc, char** argv) {
   for (int k = 0; k < 8; k++) std::printf(" %s %" PRIu64, kind_name(static_cast<Kind>(k)), kinds[k]);
   std::printf("\n");
 
+  if (short_run) {
+    sim.run_until([&] { return bench.jobs_done() >= 1; });
+    sim.run_until([&] { return blocks[1].job_in_flight && !blocks[1].finished; });
+    sim.step(rng.range(200, 800));
+    sim.check(!blocks[1].finished, "the job meant to be cut by the reset finished before it");
+    sim.assert_reset();
+    sim.step(rng.range(1, 6));
+    sim.release_reset();
+    sim.check(bench.interrupted_jobs() == 1, "the reset cut %" PRIu64 " jobs, expected one",
+              bench.interrupted_jobs());
+  }
+
   // blocks finish as the jobs come back
   // progress, and a stop when no job has finished for a long time
   uint64_t last_done = 0, last_change = 0, progress = 0;
@@ -1591,14 +1754,32 @@ int main(int argc, char** argv) {
   });
   sim.step(200);
   bench.final_checks();
-  if (mode == "small_buffer") {
+  if (mode == "small_buffer" && !short_run) {
     int overflow_blocks = 0;
     for (const Block& block : blocks) overflow_blocks += block.overflow;
     std::printf("INFO coder buffer of %" PRIu64 " pages: %d of %zu blocks dropped %" PRIu64 " passes\n", buffer_pages,
                 overflow_blocks, blocks.size(), bench.dropped_passes_);
     sim.check(bench.dropped_passes_ > 0, "no pass was dropped with a coder buffer of %" PRIu64 " pages", buffer_pages);
   }
-  if (settings.perf) bench.print_throughput();
+  if (settings.perf) {
+    bench.print_throughput();
+    if (rate_target)
+      sim.check(bench.jobs_below_target() == 0, "%" PRIu64 " jobs under 90%% of their rate bound",
+                bench.jobs_below_target());
+  }
+  if (mode == "gap" && !short_run) {
+    uint64_t largest = 0, total = 0;
+    for (uint64_t gap : bench.gaps_) {
+      largest = std::max(largest, gap);
+      total += gap;
+    }
+    std::printf("GAP %zu job starts: %.1f cycles on average, %" PRIu64 " at most, between the last coefficient "
+                "of a job and the first of the next\n", bench.gaps_.size(),
+                bench.gaps_.empty() ? 0.0 : static_cast<double>(total) / static_cast<double>(bench.gaps_.size()),
+                largest);
+    sim.check(!bench.gaps_.empty(), "no job followed another on a coder");
+    if (check_gap) sim.check(largest <= gap_bound, "gap of %" PRIu64 " cycles, bound %" PRIu64, largest, gap_bound);
+  }
   if (!assertions) sim.error("assertions were switched off with +assertions=0, so this run cannot pass");
   return sim.finish();
 }

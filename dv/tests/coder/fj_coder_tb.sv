@@ -69,7 +69,11 @@ module fj_coder_tb
     output logic [NumCoders-1:0]                                mon_stat_valid,
     output logic [NumCoders-1:0]                                mon_stat_ready,
     output logic [NumCoders-1:0]                                mon_stat_last,
-    output logic [NumCoders-1:0][       $bits(pass_stat_t)-1:0] mon_stat
+    output logic [NumCoders-1:0][       $bits(pass_stat_t)-1:0] mon_stat,
+
+    // Context formation, observed only: a coefficient formed, and the job's scan end
+    output logic [NumCoders-1:0] mon_coef,
+    output logic [NumCoders-1:0] mon_scan_end
 );
 
   fj_stream_if #(.T(job_t)) job_if[NumCoders] ();
@@ -105,6 +109,10 @@ module fj_coder_tb
     assign mon_stat_ready[c] = sym_if[c].stat_ready;
     assign mon_stat_last[c] = sym_if[c].stat_last;
     assign mon_stat[c] = sym_if[c].stat;
+    assign mon_coef[c] = u_t1.g_coder[c].u_coder.scanning &&
+        u_t1.g_coder[c].u_coder.scan_enable && u_t1.g_coder[c].u_coder.view_q.valid;
+    assign mon_scan_end[c] = u_t1.g_coder[c].u_coder.scanning &&
+        u_t1.g_coder[c].u_coder.scan_enable && u_t1.g_coder[c].u_coder.final_q;
   end
 
   // Write client

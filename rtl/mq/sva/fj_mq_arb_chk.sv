@@ -76,6 +76,11 @@ module fj_mq_arb_chk
   assert property (@(posedge clk) disable iff (!rst_n) aw_valid |-> aw_tag < MemTagW'(NumCoders))
   else $error("%m: write tag is not a coder index");
 
+  // Write responses are taken at once: b_ready is high from the second cycle after reset
+  a_response_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> b_ready)
+  else $error("%m: write response not taken at once");
+
   a_response_tag :
   assert property (@(posedge clk) disable iff (!rst_n)
       b_valid && b_ready |-> b_tag < MemTagW'(NumCoders))

@@ -12,6 +12,9 @@ bind fj_mq_engine fj_mq_engine_chk #(
     .lane_sym       (lane_sym),
     .lane_last      (lane_last),
     .lane_none      (lane_none),
+    .lane_drop      (lane_drop),
+    .held_valid_q   (held_valid_q),
+    .credit_ok      (credit_ok),
     .issue          (issue),
     .issue_slot     (issue_slot),
     .s1_valid_q     (s1_valid_q),
@@ -47,7 +50,9 @@ bind fj_mq_buffer fj_mq_buffer_chk #(
     .head_q      (head_q),
     .tail_q      (tail_q),
     .words_q     (words_q),
-    .drain_read  (drain_read)
+    .drain_read  (drain_read),
+    .in_job      (in_job),
+    .dropped_q   (dropped_q)
 );
 
 bind fj_mq_drain fj_mq_drain_chk u_drain_chk (

@@ -23,7 +23,9 @@ module fj_mq_buffer_chk
     input logic [    PageIndexW-1:0] head_q      [MaxPasses],
     input logic [    PageIndexW-1:0] tail_q      [MaxPasses],
     input logic [PassWordCountW-1:0] words_q     [MaxPasses],
-    input logic                      drain_read
+    input logic                      drain_read,
+    input logic [     MaxPasses-1:0] in_job,
+    input logic [     MaxPasses-1:0] dropped_q
 );
 
   localparam logic [PassW-1:0] Free = '1;
@@ -94,6 +96,16 @@ module fj_mq_buffer_chk
       write_now && !need_page |-> owner_q[tail_q[entry_pass]] == entry_pass &&
       words_q[entry_pass] != '0)
   else $error("%m: word written into a page the pass does not own");
+
+  // The kept passes of a job are always a prefix of its passes
+  logic [MaxPasses-1:0] kept;
+
+  assign kept = in_job & ~dropped_q;
+
+  a_kept_prefix :
+  assert property (@(posedge clk) disable iff (!rst_n || job_start)
+      ((kept + 1'b1) & kept) == '0 && (dropped_q & ~in_job) == '0)
+  else $error("%m: kept passes are not a prefix of the job's passes");
 
   a_port_conflict :
   assert property (@(posedge clk) disable iff (!rst_n) !(write_now && drain_read))

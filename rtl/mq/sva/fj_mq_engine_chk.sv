@@ -14,6 +14,9 @@ module fj_mq_engine_chk
     input symbol_t [       LANES-1:0] lane_sym,
     input logic    [       LANES-1:0] lane_last,
     input logic    [       LANES-1:0] lane_none,
+    input logic    [       LANES-1:0] lane_drop,
+    input logic    [       LANES-1:0] held_valid_q,
+    input logic                       credit_ok,
     input logic                       issue,
     input logic    [       LaneW-1:0] issue_slot,
     input logic                       s1_valid_q,
@@ -51,6 +54,18 @@ module fj_mq_engine_chk
         lane_valid[lane] && !lane_none[lane] |-> lane_sym[lane].cx < CxW'(NumCx))
     else $error("%m: lane %0d context label out of range", lane);
   end
+
+  // Two lanes holding symbols keep the engine issuing every cycle
+  a_full_rate :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      held_valid_q & ~lane_drop
+  ) >= 2 && credit_ok |-> issue)
+  else $error("%m: no decision although two lanes hold symbols");
+
+  // A dropped pass takes no engine cycle
+  a_drop_silent :
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> !lane_drop[issue_slot])
+  else $error("%m: decision issued for a dropped pass");
 
   // A pass never issues in two consecutive cycles
   a_pass_spacing :

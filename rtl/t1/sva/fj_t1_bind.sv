@@ -14,6 +14,8 @@ bind fj_t1_coder fj_t1_coder_chk u_coder_chk (
     .stat         (stat),
     .start        (start),
     .wrap         (wrap),
+    .stats_busy   (stats_busy),
+    .stats_count  (u_stats.held_count),
     .advance      (scan_enable),
     .pass_count   (pass_count),
     .lane_active  (lane_active),

@@ -16,6 +16,8 @@ module fj_t1_coder_chk
     input pass_stat_t                 stat,
     input logic                       start,
     input logic                       wrap,
+    input logic                       stats_busy,
+    input logic       [    PassW-1:0] stats_count,
     input logic                       advance,
     input logic       [    PassW-1:0] pass_count,
     input logic       [MaxPasses-1:0] lane_active,
@@ -28,13 +30,17 @@ module fj_t1_coder_chk
   logic                 scan_over;
   logic [MaxPasses-1:0] lane_writes;
 
+  // Statistics beats count from the scan end, because they may go out while
+  // the next job is scanned
   always_ff @(posedge clk) begin
-    if (!rst_n || start) begin
+    if (!rst_n) begin
       stat_beats <= '0;
       scan_over  <= 1'b0;
-    end else begin
-      if (stat_valid && stat_ready) stat_beats <= stat_beats + 1'b1;
-      if (wrap) scan_over <= 1'b1;
+    end else if (wrap) begin
+      stat_beats <= '0;
+      scan_over  <= 1'b1;
+    end else if (stat_valid && stat_ready) begin
+      stat_beats <= stat_beats + 1'b1;
     end
   end
 
@@ -75,16 +81,24 @@ module fj_t1_coder_chk
   else $error("statistics beat dropped or changed before it was taken");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      stat_valid |-> scan_over && stat_beats < pass_count)
+      stat_valid |-> scan_over && stat_beats < stats_count)
   else $error("statistics beat beyond the job's passes or before the scan ended");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      stat_valid |-> stat_last == (stat_beats == pass_count - 1'b1))
+      stat_valid |-> stat_last == (stat_beats == stats_count - 1'b1))
   else $error("stat_last not on the job's final pass");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      job_valid && job_ready |-> stat_beats == '0 || stat_beats == pass_count)
-  else $error("next job taken before every statistics beat was sent");
+  // A job is taken only between scans, and its lanes are exactly its passes
+  assert property (@(posedge clk) disable iff (!rst_n) job_valid && job_ready |-> !scanning)
+  else $error("job taken during a scan");
+
+  assert property (@(posedge clk) disable iff (!rst_n) scanning |-> $countones(
+      lane_active
+  ) == int'(pass_count))
+  else $error("lanes of the job differ from its pass count");
+
+  assert property (@(posedge clk) disable iff (!rst_n) wrap |-> !stats_busy)
+  else $error("scan ended while the previous job's statistics were still going out");
 
   // Lanes beyond the job's passes stay idle, and a lane is written only with room
   assert property (@(posedge clk) disable iff (!rst_n)
