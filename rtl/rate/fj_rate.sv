@@ -29,6 +29,11 @@ module fj_rate
   localparam int unsigned BytesW = 40;
   localparam int unsigned DivideW = CostW + 2;
   localparam int unsigned DivideStepW = 6;
+  localparam int unsigned LowW = 20;
+  localparam int unsigned CostHighW = CostW - LowW;
+  localparam int unsigned BytesHighW = BytesW - LowW;
+  localparam int unsigned AllotHighW = AllotW - LowW;
+  localparam int unsigned DivideHighW = DivideW - LowW;
 
   typedef enum logic [3:0] {
     T_IDLE,
@@ -43,6 +48,8 @@ module fj_rate
     T_SEARCH,
     T_DECIDE,
     T_READ2,
+    T_KEPT,
+    T_DIVIDEND,
     T_DIVIDE,
     T_FEEDBACK
   } rate_state_e;
@@ -107,9 +114,14 @@ module fj_rate
   logic            [       LenSumW-1:0]      info_length;
   logic                                      frame_end;
 
-  // Frame totals
+  // Frame totals, each summed as a low part with its carry and a high part
+  // that takes the carry a cycle later
   logic            [         CostW-1:0]      full_cost_q;
   logic            [        BytesW-1:0]      coded_length_q;
+  logic                                      full_carry_q;
+  logic                                      length_carry_q;
+  logic                                      add_cost;
+  logic                                      add_length;
   logic                                      overflow_q;
   logic                                      error_q;
 
@@ -120,6 +132,13 @@ module fj_rate
   logic            [        BytesW-1:0]      fixed_q;
   logic signed     [        AllotW-1:0]      margin_q;
   logic signed     [        AllotW-1:0]      allotment_q;
+  logic                                      high_half_q;
+  logic            [               1:0]      fixed_carry_q;
+  logic            [               1:0]      margin_carry_q;
+  logic            [               3:0]      allot_carry_q;
+  logic            [          LowW+1:0]      fixed_low;
+  logic            [          LowW+1:0]      margin_low;
+  logic            [          LowW+3:0]      allot_low;
   status_e                                   status_q;
   logic                                      read_error_q;
   logic                                      late_error;
@@ -170,6 +189,13 @@ module fj_rate
   logic            [               3:0]      remainder_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic            [   DivideStepW-1:0]      divide_step_q;
+  logic            [          LowW-1:0]      kept_low_q;
+  logic                                      kept_borrow_q;
+  logic            [    AllotHighW-1:0]      remaining_top_q;
+  logic            [    AllotHighW-1:0]      kept_high_q;
+  logic            [               1:0]      dividend_carry_q;
+  logic            [            LowW:0]      kept_low;
+  logic            [          LowW+1:0]      dividend_low;
   logic            [               3:0]      remainder_shift;
 
   assign accept = frame_coded.valid && ready_q;
@@ -187,9 +213,9 @@ module fj_rate
         T_SETUP: state_q <= frame_q.poisoned ? T_CHECK : T_READ1;
         T_READ1: if (frame_end) state_q <= T_PACKETS;
         T_PACKETS: state_q <= T_FIXED;
-        T_FIXED: state_q <= T_MARGIN;
-        T_MARGIN: state_q <= T_ALLOT;
-        T_ALLOT: state_q <= T_CHECK;
+        T_FIXED: if (high_half_q) state_q <= T_MARGIN;
+        T_MARGIN: if (high_half_q) state_q <= T_ALLOT;
+        T_ALLOT: if (high_half_q) state_q <= T_CHECK;
         T_CHECK: begin
           if (frame_q.poisoned || error_q || allotment_q < 0 || !trimmed) state_q <= T_DECIDE;
           else state_q <= T_SEARCH;
@@ -198,7 +224,9 @@ module fj_rate
         T_DECIDE: begin
           if (frame_decided.ready) state_q <= status_q == STATUS_OK ? T_READ2 : T_FEEDBACK;
         end
-        T_READ2: if (frame_end) state_q <= T_DIVIDE;
+        T_READ2: if (frame_end) state_q <= T_KEPT;
+        T_KEPT: state_q <= T_DIVIDEND;
+        T_DIVIDEND: state_q <= T_DIVIDE;
         T_DIVIDE: if (divide_step_q == DivideStepW'(DivideW)) state_q <= T_FEEDBACK;
         T_FEEDBACK: if (keep_empty) state_q <= T_IDLE;
         default: state_q <= T_IDLE;
@@ -361,19 +389,34 @@ module fj_rate
   );
 
   // First read: frame totals
+  assign add_cost   = state_q == T_READ1 && group_valid && group_has;
+  assign add_length = state_q == T_READ1 && group_valid && group_final;
+
   always_ff @(posedge clk) begin
     if (state_q == T_SETUP) begin
       full_cost_q    <= '0;
       coded_length_q <= '0;
+      full_carry_q   <= 1'b0;
+      length_carry_q <= 1'b0;
       overflow_q     <= 1'b0;
       error_q        <= 1'b0;
-    end else if (state_q == T_READ1 && group_valid) begin
-      if (group_has) full_cost_q <= full_cost_q + group.cost;
-      if (group_final) begin
-        coded_length_q <= coded_length_q + BytesW'(info_length);
-        overflow_q     <= overflow_q || info.overflow;
-        error_q        <= error_q || info.error;
+    end else begin
+      full_carry_q   <= 1'b0;
+      length_carry_q <= 1'b0;
+      if (add_cost) begin
+        {full_carry_q, full_cost_q[LowW-1:0]} <= (LowW + 1)'(full_cost_q[LowW-1:0]) +
+            (LowW + 1)'(group.cost[LowW-1:0]);
       end
+      full_cost_q[CostW-1:LowW] <= full_cost_q[CostW-1:LowW] +
+          (add_cost ? group.cost[CostW-1:LowW] : '0) + CostHighW'(full_carry_q);
+      if (add_length) begin
+        {length_carry_q, coded_length_q[LowW-1:0]} <= (LowW + 1)'(coded_length_q[LowW-1:0]) +
+            (LowW + 1)'(info_length[LowW-1:0]);
+        overflow_q <= overflow_q || info.overflow;
+        error_q <= error_q || info.error;
+      end
+      coded_length_q[BytesW-1:LowW] <= coded_length_q[BytesW-1:LowW] +
+          (add_length ? BytesHighW'(info_length[LenSumW-1:LowW]) : '0) + BytesHighW'(length_carry_q);
     end
   end
 
@@ -392,7 +435,22 @@ module fj_rate
   );
 
   // Fixed costs: SOC, SIZ, COD and QCD, EOC, SOT and SOD per tile, and one
-  // byte per packet
+  // byte per packet. The fixed sum, the margin and the allotment take two
+  // cycles each, the low parts and their carries first.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      high_half_q <= 1'b0;
+    end else begin
+      high_half_q <= (state_q == T_FIXED || state_q == T_MARGIN || state_q == T_ALLOT) && !high_half_q;
+    end
+  end
+
+  assign fixed_low = (LowW + 2)'(main_bytes_q[LowW-1:0]) + (LowW + 2)'(tile_bytes_q[LowW-1:0]) +
+      (LowW + 2)'(packets_q[LowW-1:0]) + (LowW + 2)'(2);
+  assign margin_low = (LowW + 2)'(budget_q[LowW-1:0]) - (LowW + 2)'(fixed_q[LowW-1:0]);
+  assign allot_low = ((LowW + 4)'(margin_q[LowW-1:0]) << 3) - (LowW + 4)'(margin_q[LowW-1:0]) -
+      (LowW + 4)'(empty_units[LowW-1:0]);
+
   always_ff @(posedge clk) begin
     if (state_q == T_PACKETS) begin
       main_bytes_q <= BytesW'(2 + 40 + 14 + 5) + (format == FORMAT_MONO ? BytesW'(3) : BytesW'(9)) +
@@ -401,14 +459,29 @@ module fj_rate
       packets_q <= BytesW'(precinct_count) * (BytesW'(layers_m1) + BytesW'(1));
       tile_bytes_q <= BytesW'(tile_count) * BytesW'(14);
     end
-    if (state_q == T_FIXED) begin
-      fixed_q <= main_bytes_q + BytesW'(2) + tile_bytes_q + packets_q;
+    if (state_q == T_FIXED && !high_half_q) begin
+      fixed_q[LowW-1:0] <= fixed_low[LowW-1:0];
+      fixed_carry_q     <= fixed_low[LowW+1:LowW];
     end
-    if (state_q == T_MARGIN) begin
-      margin_q <= AllotW'(budget_q) - AllotW'(fixed_q);
+    if (state_q == T_FIXED && high_half_q) begin
+      fixed_q[BytesW-1:LowW] <= main_bytes_q[BytesW-1:LowW] + tile_bytes_q[BytesW-1:LowW] +
+          packets_q[BytesW-1:LowW] + BytesHighW'(fixed_carry_q);
     end
-    if (state_q == T_ALLOT) begin
-      allotment_q <= (margin_q <<< 3) - margin_q - $signed(AllotW'(empty_units));
+    if (state_q == T_MARGIN && !high_half_q) begin
+      margin_q[LowW-1:0] <= margin_low[LowW-1:0];
+      margin_carry_q     <= margin_low[LowW+1:LowW];
+    end
+    if (state_q == T_MARGIN && high_half_q) begin
+      margin_q[AllotW-1:LowW] <= AllotHighW'(budget_q[31:LowW]) - AllotHighW'(fixed_q[BytesW-1:LowW]) +
+          AllotHighW'($signed(margin_carry_q));
+    end
+    if (state_q == T_ALLOT && !high_half_q) begin
+      allotment_q[LowW-1:0] <= allot_low[LowW-1:0];
+      allot_carry_q         <= allot_low[LowW+3:LowW];
+    end
+    if (state_q == T_ALLOT && high_half_q) begin
+      allotment_q[AllotW-1:LowW] <= (margin_q[AllotW-1:LowW] << 3) - margin_q[AllotW-1:LowW] -
+          AllotHighW'(empty_units[CostW-1:LowW]) + AllotHighW'($signed(allot_carry_q));
     end
     if (state_q == T_CHECK) trimmed_q <= trimmed;
   end
@@ -544,14 +617,34 @@ module fj_rate
   // Kept bytes: ceil((empty units + kept units) / 7) by shift and subtract
   assign remainder_shift = {remainder_q[2:0], dividend_q[DivideW-1]};
 
+  // The kept units (allotment less what is left) and the dividend are formed
+  // over three cycles, each with one carry chain of about 20 bits
+  assign kept_low = (LowW + 1)'(allotment_q[LowW-1:0]) - (LowW + 1)'(remaining_low_q[LowW-1:0]);
+  assign dividend_low = (LowW + 2)'(empty_units[LowW-1:0]) + (LowW + 2)'(kept_low_q) +
+      (LowW + 2)'(UnitsPerByte - 1);
+
   always_ff @(posedge clk) begin
     if (state_q == T_READ2) begin
-      dividend_q <= DivideW'(empty_units) + DivideW'(allotment_q - $signed(
-          {remaining_high_q, remaining_low_q}
-      )) + DivideW'(UnitsPerByte - 1);
+      kept_low_q      <= kept_low[LowW-1:0];
+      kept_borrow_q   <= kept_low[LowW];
+      remaining_top_q <= {remaining_high_q, remaining_low_q[31:LowW]};
+    end
+    if (state_q == T_KEPT) begin
+      kept_high_q      <= allotment_q[AllotW-1:LowW] - remaining_top_q - AllotHighW'(kept_borrow_q);
+      dividend_carry_q <= dividend_low[LowW+1:LowW];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == T_READ2) begin
       quotient_q <= '0;
       remainder_q <= '0;
       divide_step_q <= '0;
+    end else if (state_q == T_KEPT) begin
+      dividend_q[LowW-1:0] <= dividend_low[LowW-1:0];
+    end else if (state_q == T_DIVIDEND) begin
+      dividend_q[DivideW-1:LowW] <= DivideHighW'(empty_units[CostW-1:LowW]) +
+          DivideHighW'($signed(kept_high_q)) + DivideHighW'(dividend_carry_q);
     end else if (state_q == T_DIVIDE && divide_step_q != DivideStepW'(DivideW)) begin
       dividend_q    <= dividend_q << 1;
       divide_step_q <= divide_step_q + 1'b1;

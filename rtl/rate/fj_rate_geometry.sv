@@ -42,6 +42,7 @@ module fj_rate_geometry
 
   localparam int unsigned GeoW = 17;
   localparam int unsigned CountW = 13;
+  localparam int unsigned LowW = 20;
 
   typedef enum logic [3:0] {
     G_IDLE,
@@ -52,6 +53,7 @@ module fj_rate_geometry
     G_CHECK,
     G_PRECINCT,
     G_BAND,
+    G_TREE,
     G_BLOCKS,
     G_TILE_END,
     G_DONE
@@ -103,6 +105,12 @@ module fj_rate_geometry
   logic            [            3:0]           band_ppy;
   logic            [            3:0]           xcb;
   logic            [            3:0]           ycb;
+  logic            [            3:0]           ppx_q;
+  logic            [            3:0]           ppy_q;
+  logic            [            3:0]           band_ppx_q;
+  logic            [            3:0]           band_ppy_q;
+  logic            [            3:0]           xcb_q;
+  logic            [            3:0]           ycb_q;
   logic            [            3:0]           block_log2;
   logic            [     LevelW-1:0]           reduce;
   logic            [     LevelW-1:0]           band_level;
@@ -147,6 +155,9 @@ module fj_rate_geometry
   logic            [      CostW-1:0]           empty_q;
   logic            [           31:0]           precinct_q;
   logic            [    HeaderW-1:0]           block_units;
+  logic            [    HeaderW-1:0]           units_q;
+  logic                                        units_valid_q;
+  logic                                        empty_carry_q;
 
   assign out_free        = !out_valid_q || block_ready;
   assign emit            = state_q == G_BLOCKS && (!hold_valid_q || out_free);
@@ -183,12 +194,13 @@ module fj_rate_geometry
         end
         G_PRECINCT:   state_q <= G_BAND;
         G_BAND: begin
-          if (band_filled) state_q <= G_BLOCKS;
+          if (band_filled) state_q <= G_TREE;
           else if (!precinct_last || !band_last) state_q <= G_PRECINCT;
           else if (!resolution_last) state_q <= G_RESOLUTION;
           else if (!component_last) state_q <= G_COMPONENT;
           else state_q <= G_TILE_END;
         end
+        G_TREE:       state_q <= G_BLOCKS;
         G_BLOCKS: begin
           if (emit && block_last) begin
             if (!precinct_last || !band_last) state_q <= G_PRECINCT;
@@ -300,6 +312,17 @@ module fj_rate_geometry
 
   always_ff @(posedge clk) begin
     if (state_q == G_RESOLUTION) begin
+      ppx_q      <= ppx;
+      ppy_q      <= ppy;
+      band_ppx_q <= band_ppx;
+      band_ppy_q <= band_ppy;
+      xcb_q      <= xcb;
+      ycb_q      <= ycb;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == G_RESOLUTION) begin
       trx0_q <= (tcx0_q + (GeoW'(1) << reduce) - 1'b1) >> reduce;
       try0_q <= (tcy0_q + (GeoW'(1) << reduce) - 1'b1) >> reduce;
       trx1_q <= (tcx1_q + (GeoW'(1) << reduce) - 1'b1) >> reduce;
@@ -312,16 +335,16 @@ module fj_rate_geometry
   logic [GeoW-1:0] grid_py1;
   logic            resolution_filled;
 
-  assign grid_px1 = (trx1_q + (GeoW'(1) << ppx) - 1'b1) >> ppx;
-  assign grid_py1 = (try1_q + (GeoW'(1) << ppy) - 1'b1) >> ppy;
+  assign grid_px1 = (trx1_q + (GeoW'(1) << ppx_q) - 1'b1) >> ppx_q;
+  assign grid_py1 = (try1_q + (GeoW'(1) << ppy_q) - 1'b1) >> ppy_q;
   assign resolution_filled = trx0_q < trx1_q && try0_q < try1_q;
 
   always_ff @(posedge clk) begin
     if (state_q == G_GRID) begin
-      px0_q  <= trx0_q >> ppx;
-      py0_q  <= try0_q >> ppy;
-      wide_q <= resolution_filled ? CountW'(grid_px1 - (trx0_q >> ppx)) : '0;
-      high_q <= resolution_filled ? CountW'(grid_py1 - (try0_q >> ppy)) : '0;
+      px0_q  <= trx0_q >> ppx_q;
+      py0_q  <= try0_q >> ppy_q;
+      wide_q <= resolution_filled ? CountW'(grid_px1 - (trx0_q >> ppx_q)) : '0;
+      high_q <= resolution_filled ? CountW'(grid_py1 - (try0_q >> ppy_q)) : '0;
     end
   end
 
@@ -361,10 +384,10 @@ module fj_rate_geometry
   end
 
   // Precinct cell in subband coordinates
-  assign cell_x0 = (px0_q + GeoW'(kx_q)) << band_ppx;
-  assign cell_y0 = (py0_q + GeoW'(ky_q)) << band_ppy;
-  assign cell_x1 = (px0_q + GeoW'(kx_q) + 1'b1) << band_ppx;
-  assign cell_y1 = (py0_q + GeoW'(ky_q) + 1'b1) << band_ppy;
+  assign cell_x0 = (px0_q + GeoW'(kx_q)) << band_ppx_q;
+  assign cell_y0 = (py0_q + GeoW'(ky_q)) << band_ppy_q;
+  assign cell_x1 = (px0_q + GeoW'(kx_q) + 1'b1) << band_ppx_q;
+  assign cell_y1 = (py0_q + GeoW'(ky_q) + 1'b1) << band_ppy_q;
 
   // Block grid of the band in the precinct (Annex B.7)
   logic [  GeoW-1:0] region_x0;
@@ -401,15 +424,19 @@ module fj_rate_geometry
       end
     endcase
   end
-  assign columns = CountW'(((region_x1 + (GeoW'(1) << xcb) - 1'b1) >> xcb) - (region_x0 >> xcb));
-  assign rows = CountW'(((region_y1 + (GeoW'(1) << ycb) - 1'b1) >> ycb) - (region_y0 >> ycb));
-  assign side = columns > rows ? columns : rows;
+  assign columns = CountW'(((region_x1 + (GeoW'(1) << xcb_q) - 1'b1) >> xcb_q) - (region_x0 >> xcb_q));
+  assign rows = CountW'(((region_y1 + (GeoW'(1) << ycb_q) - 1'b1) >> ycb_q) - (region_y0 >> ycb_q));
+  assign side = columns_q > rows_q ? columns_q : rows_q;
+
+  // The tag-tree levels take their own cycle after the block counts
+  always_ff @(posedge clk) begin
+    if (state_q == G_TREE) tree_q <= tree_levels(side);
+  end
 
   always_ff @(posedge clk) begin
     if (state_q == G_BAND) begin
       columns_q <= columns;
       rows_q <= rows;
-      tree_q <= tree_levels(side);
       first_band_q  <= band_q == 2'd0 || (band_q == 2'd1 && !filled[0]) ||
           (band_q == 2'd2 && !filled[0] && !filled[1]);
       bx_q <= '0;
@@ -485,12 +512,29 @@ module fj_rate_geometry
   assign block_units = HeaderW'(tree_q) + (HeaderW'(layers_m1) << 1) +
       ((first_band_q && bx_q == '0 && by_q == '0) ? HeaderW'(UnitsPerByte) * (HeaderW'(layers_m1) + 1'b1) : '0);
 
+  // The empty units of a block are added a cycle after it leaves, the low
+  // part first and its carry into the high part a cycle later
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      units_valid_q <= 1'b0;
+    end else begin
+      units_valid_q <= emit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (emit) units_q <= block_units;
+  end
+
   always_ff @(posedge clk) begin
     if (start) begin
-      empty_q    <= '0;
-      precinct_q <= '0;
+      empty_q       <= '0;
+      precinct_q    <= '0;
+      empty_carry_q <= 1'b0;
     end else begin
-      if (emit) empty_q <= empty_q + CostW'(block_units);
+      {empty_carry_q, empty_q[LowW-1:0]} <= (LowW + 1)'(empty_q[LowW-1:0]) +
+          (units_valid_q ? (LowW + 1)'(units_q) : '0);
+      empty_q[CostW-1:LowW] <= empty_q[CostW-1:LowW] + (CostW - LowW)'(empty_carry_q);
       if (state_q == G_PRECINCT && band_q == '0) precinct_q <= precinct_q + 1'b1;
     end
   end

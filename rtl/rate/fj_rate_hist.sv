@@ -29,6 +29,8 @@ module fj_rate_hist
 
   localparam int unsigned WordW = BinLanes * CostW;
   localparam int unsigned LaneSteps = BinLaneW;
+  localparam int unsigned LowW = CostW / 2;
+  localparam int unsigned HighW = CostW - LowW;
 
   typedef enum logic [2:0] {
     S_IDLE,
@@ -42,20 +44,30 @@ module fj_rate_hist
   search_state_e                    state_q;
 
   // Group totals and the valid bit of every word
-  logic          [       CostW-1:0] total_q        [NumBinGroups];
+  logic          [       CostW-1:0] total_q         [NumBinGroups];
   logic          [NumBinGroups-1:0] word_valid_q;
 
   // Read-modify-write of one bin
-  logic                             ram_ce;
-  logic                             ram_we;
-  logic          [   BinGroupW-1:0] ram_addr;
-  logic          [       WordW-1:0] ram_wdata;
+  logic                             ram_read;
+  logic          [   BinGroupW-1:0] ram_read_addr;
   logic          [       WordW-1:0] ram_rdata;
   logic                             modify_q;
   logic          [        BinW-1:0] modify_bin_q;
   logic          [       CostW-1:0] modify_cost_q;
+  logic                             bypass;
   logic          [       WordW-1:0] old_word;
+  logic          [       CostW-1:0] old_lane;
+  logic                             write_q;
+  logic          [        BinW-1:0] write_bin_q;
+  logic          [       HighW-1:0] write_cost_q;
+  logic          [       WordW-1:0] write_word_q;
+  logic          [        LowW-1:0] write_low_q;
+  logic                             write_carry_q;
+  logic          [       HighW-1:0] write_high_q;
+  logic          [       CostW-1:0] new_lane;
   logic          [       WordW-1:0] new_word;
+  logic                             written_q;
+  logic          [   BinGroupW-1:0] written_group_q;
 
   // Search
   logic          [   BinGroupW-1:0] group_q;
@@ -66,19 +78,30 @@ module fj_rate_hist
   logic                             group_hit;
   logic          [   BinGroupW-1:0] cut_group_q;
   logic          [       CostW-1:0] above_group_q;
-  logic          [       CostW-1:0] lane_q         [    BinLanes];
+  logic          [       CostW-1:0] lane_q          [    BinLanes];
   logic          [             2:0] prefix_step_q;
+  logic                             prefix_high_q;
+  logic          [    BinLanes-1:0] prefix_carry_q;
   logic signed   [      AllotW-1:0] remaining_q;
   logic          [    BinLaneW-1:0] lane_hit;
   logic          [       CostW-1:0] lane_above;
   logic                             read_pending_q;
 
   // Updates
+  // A bin update reads its word, registers the old word and the low half of
+  // the lane sum, and writes the word back with the high half one cycle
+  // later. The write lands in the cycle of the next update's read, so that
+  // read takes the written word from the registers when it is of the same
+  // group.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      modify_q <= 1'b0;
+      modify_q  <= 1'b0;
+      write_q   <= 1'b0;
+      written_q <= 1'b0;
     end else begin
-      modify_q <= add_valid;
+      modify_q  <= add_valid;
+      write_q   <= modify_q;
+      written_q <= write_q;
     end
   end
 
@@ -92,8 +115,8 @@ module fj_rate_hist
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       word_valid_q <= '0;
-    end else if (modify_q) begin
-      word_valid_q[modify_bin_q[BinW-1:BinLaneW]] <= 1'b1;
+    end else if (write_q) begin
+      word_valid_q[write_bin_q[BinW-1:BinLaneW]] <= 1'b1;
     end
   end
 
@@ -105,31 +128,60 @@ module fj_rate_hist
     end
   end
 
-  assign old_word = word_valid_q[modify_bin_q[BinW-1:BinLaneW]] ? ram_rdata : '0;
+  // Old word and lane
+  assign bypass = written_q && written_group_q == modify_bin_q[BinW-1:BinLaneW];
 
   always_comb begin
-    new_word = old_word;
-    new_word[modify_bin_q[BinLaneW-1:0]*CostW+:CostW] =
-        old_word[modify_bin_q[BinLaneW-1:0]*CostW+:CostW] + modify_cost_q;
+    if (bypass) begin
+      old_word = write_word_q;
+      old_word[write_bin_q[BinLaneW-1:0]*CostW+:CostW] = {write_high_q, write_low_q};
+    end else begin
+      old_word = word_valid_q[modify_bin_q[BinW-1:BinLaneW]] ? ram_rdata : '0;
+    end
   end
 
-  assign ram_ce = add_valid || modify_q || state_q == S_READ;
-  assign ram_we = modify_q;
-  assign ram_addr  = modify_q ? modify_bin_q[BinW-1:BinLaneW] :
-      (add_valid ? add_bin[BinW-1:BinLaneW] : cut_group_q);
-  assign ram_wdata = new_word;
+  assign old_lane = old_word[modify_bin_q[BinLaneW-1:0]*CostW+:CostW];
 
-  fj_ram_sp #(
+  // Low half of the lane sum
+  always_ff @(posedge clk) begin
+    if (modify_q) begin
+      write_bin_q <= modify_bin_q;
+      write_cost_q <= modify_cost_q[CostW-1:LowW];
+      write_word_q <= old_word;
+      {write_carry_q, write_low_q} <= (LowW + 1)'(old_lane[LowW-1:0]) + (LowW + 1)'(modify_cost_q[LowW-1:0]);
+      write_high_q <= old_lane[CostW-1:LowW];
+    end else if (write_q) begin
+      write_high_q <= new_lane[CostW-1:LowW];
+    end
+  end
+
+  // High half and write-back
+  assign new_lane = {write_high_q + write_cost_q + HighW'(write_carry_q), write_low_q};
+
+  always_comb begin
+    new_word = write_word_q;
+    new_word[write_bin_q[BinLaneW-1:0]*CostW+:CostW] = new_lane;
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_q) written_group_q <= write_bin_q[BinW-1:BinLaneW];
+  end
+
+  assign ram_read      = add_valid || state_q == S_READ;
+  assign ram_read_addr = add_valid ? add_bin[BinW-1:BinLaneW] : cut_group_q;
+
+  fj_ram_1r1w #(
       .DEPTH(NumBinGroups),
       .WIDTH(WordW)
   ) u_bins (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .ce   (ram_ce),
-      .we   (ram_we),
-      .addr (ram_addr),
-      .wdata(ram_wdata),
-      .rdata(ram_rdata)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .read_en   (ram_read),
+      .read_addr (ram_read_addr),
+      .read_data (ram_rdata),
+      .write_en  (write_q),
+      .write_addr(write_bin_q[BinW-1:BinLaneW]),
+      .write_data(new_word)
   );
 
   // Group walk from the top; the comparison of a sum runs a cycle after its add
@@ -183,19 +235,29 @@ module fj_rate_hist
     end
   end
 
-  // Suffix sums over the lanes of the cut group, one doubling step a cycle
+  // Suffix sums over the lanes of the cut group, one doubling step every two
+  // cycles, the low halves and their carries first and the high halves next
   always_ff @(posedge clk) begin
     if (read_pending_q) begin
       for (int unsigned k = 0; k < BinLanes; k++) begin
         lane_q[k] <= word_valid_q[cut_group_q] ? ram_rdata[k*CostW+:CostW] : '0;
       end
       prefix_step_q <= '0;
+      prefix_high_q <= 1'b0;
     end else if (state_q == S_PREFIX && prefix_step_q != 3'(LaneSteps)) begin
       for (int unsigned k = 0; k < BinLanes; k++) begin
-        if (k + (1 << prefix_step_q) < BinLanes)
-          lane_q[k] <= lane_q[k] + lane_q[k+(1<<prefix_step_q)];
+        if (k + (1 << prefix_step_q) < BinLanes) begin
+          if (!prefix_high_q) begin
+            {prefix_carry_q[k], lane_q[k][LowW-1:0]} <= (LowW + 1)'(lane_q[k][LowW-1:0]) +
+                (LowW + 1)'(lane_q[k+(1<<prefix_step_q)][LowW-1:0]);
+          end else begin
+            lane_q[k][CostW-1:LowW] <= lane_q[k][CostW-1:LowW] +
+                lane_q[k+(1<<prefix_step_q)][CostW-1:LowW] + HighW'(prefix_carry_q[k]);
+          end
+        end
       end
-      prefix_step_q <= prefix_step_q + 1'b1;
+      prefix_high_q <= !prefix_high_q;
+      if (prefix_high_q) prefix_step_q <= prefix_step_q + 1'b1;
     end
   end
 

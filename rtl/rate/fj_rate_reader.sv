@@ -33,13 +33,20 @@ module fj_rate_reader
   localparam int unsigned QueueDepth = 32;
   localparam int unsigned HeaderSlotW = $clog2(HeaderSlots + 1);
   localparam int unsigned PassBeatW = $clog2(PassBeats + 1);
-  localparam int unsigned BeatCountW = 5;
   localparam logic [MemTagW-1:0] RateTag = '0;
 
+  localparam int unsigned BeatCountW = 5;
+
+  // The pass count is clamped and turned into bursts before the header queue
   typedef struct packed {
-    rate_block_t block;
-    logic [31:0] word;
-    logic        error;
+    rate_block_t           block;
+    logic [PassW-1:0]      passes;
+    logic [PlaneW-1:0]     zero_planes;
+    logic                  overflow;
+    logic [BeatCountW-1:0] first_beats;
+    logic [BeatCountW-1:0] second_beats;
+    logic                  single;
+    logic                  error;
   } header_entry_t;
 
   typedef struct packed {
@@ -63,7 +70,7 @@ module fj_rate_reader
   logic                                      issue_header;
   logic                                      issue_pass;
   logic          [          HeaderSlotW-1:0] header_used_q;
-  logic          [            PassBeatW-1:0] pass_used_q;
+  logic          [            PassBeatW-1:0] pass_free_q;
   logic                                      r_ready_q;
 
   // Queues
@@ -91,8 +98,8 @@ module fj_rate_reader
   pass_beat_t                                beat_out;
 
   // Pass reads of the header at the head
-  logic          [                PassW-1:0] head_passes;
-  logic          [           BeatCountW-1:0] head_beats;
+  logic          [                PassW-1:0] in_passes;
+  logic          [           BeatCountW-1:0] in_beats;
   logic                                      second_q;
   logic          [           BeatCountW-1:0] burst_beats;
   logic                                      burst_final;
@@ -131,30 +138,29 @@ module fj_rate_reader
   assign r_fire = mem_rd.r_valid && r_ready_q;
 
   // A corrupt count is cut to the record's size
-  assign head_passes = header_out.word[PassW-1:0] > PassW'(MaxPasses) ? PassW'(MaxPasses) :
-      header_out.word[PassW-1:0];
-  assign head_beats = BeatCountW'((head_passes + 1'b1) >> 1);
-  assign burst_beats = second_q ? head_beats - BeatCountW'(AxiMaxBeats) :
-      (head_beats > BeatCountW'(AxiMaxBeats) ? BeatCountW'(AxiMaxBeats) : head_beats);
-  assign burst_final = second_q || head_beats <= BeatCountW'(AxiMaxBeats);
+  assign in_passes = mem_rd.r_data[PassW-1:0] > PassW'(MaxPasses) ? PassW'(MaxPasses) :
+      mem_rd.r_data[PassW-1:0];
+  assign in_beats = BeatCountW'((in_passes + 1'b1) >> 1);
+  assign burst_beats = second_q ? header_out.second_beats : header_out.first_beats;
+  assign burst_final = second_q || header_out.single;
 
   // Pass reads go first, since their header slots are already taken
-  assign issue_pass = ar_free && header_out_valid && head_passes != '0 && queue_in_ready &&
-      log_in_ready && PassBeatW'(pass_used_q) + PassBeatW'(burst_beats) <= PassBeatW'(PassBeats);
+  assign issue_pass = ar_free && header_out_valid && header_out.passes != '0 && queue_in_ready &&
+      log_in_ready && PassBeatW'(burst_beats) <= pass_free_q;
   assign issue_header = ar_free && !issue_pass && block_valid && log_in_ready &&
       header_used_q < HeaderSlotW'(HeaderSlots);
 
   assign block_ready = issue_header;
 
   // Headers without passes go straight to the queue
-  assign queue_in_valid = header_out_valid && (head_passes == '0 ? 1'b1 : issue_pass && burst_final);
+  assign queue_in_valid = header_out_valid && (header_out.passes == '0 ? 1'b1 : issue_pass && burst_final);
   assign header_out_ready = queue_in_valid && queue_in_ready;
 
   always_comb begin
     queue_in.block       = header_out.block;
-    queue_in.passes      = head_passes;
-    queue_in.zero_planes = header_out.word[15:11];
-    queue_in.overflow    = header_out.word[30];
+    queue_in.passes      = header_out.passes;
+    queue_in.zero_planes = header_out.zero_planes;
+    queue_in.overflow    = header_out.overflow;
     queue_in.error       = header_out.error;
   end
 
@@ -163,14 +169,14 @@ module fj_rate_reader
       ar_valid_q    <= 1'b0;
       second_q      <= 1'b0;
       header_used_q <= '0;
-      pass_used_q   <= '0;
+      pass_free_q   <= PassBeatW'(PassBeats);
       r_ready_q     <= 1'b0;
     end else begin
       r_ready_q <= 1'b1;
       if (ar_free) ar_valid_q <= issue_header || issue_pass;
       if (issue_pass) second_q <= !burst_final;
       header_used_q <= header_used_q + HeaderSlotW'(issue_header) - HeaderSlotW'(header_out_ready);
-      pass_used_q <= pass_used_q + (issue_pass ? PassBeatW'(burst_beats) : '0) -
+      pass_free_q <= pass_free_q - (issue_pass ? PassBeatW'(burst_beats) : '0) +
           PassBeatW'(beat_out_valid && beat_out_ready);
     end
   end
@@ -240,10 +246,15 @@ module fj_rate_reader
 
   always_comb begin
     header_in.block = pending_out;
-    header_in.word  = mem_rd.r_data[31:0];
+    header_in.passes = in_passes;
+    header_in.zero_planes = mem_rd.r_data[15:11];
+    header_in.overflow = mem_rd.r_data[30];
+    header_in.first_beats  = in_beats > BeatCountW'(AxiMaxBeats) ? BeatCountW'(AxiMaxBeats) : in_beats;
+    header_in.second_beats = in_beats - BeatCountW'(AxiMaxBeats);
+    header_in.single = in_beats <= BeatCountW'(AxiMaxBeats);
     header_in.error = mem_rd.r_error;
-    beat_in.data    = mem_rd.r_data;
-    beat_in.error   = mem_rd.r_error;
+    beat_in.data = mem_rd.r_data;
+    beat_in.error = mem_rd.r_error;
   end
 
   fj_fifo #(

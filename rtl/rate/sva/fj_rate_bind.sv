@@ -17,8 +17,8 @@ bind fj_rate fj_rate_chk u_rate_chk (
     .ar_len        (mem_rd.ar_len),
     .ar_addr       (mem_rd.ar_addr),
     .r_ready       (mem_rd.r_ready),
-    .in_read2      (state_q == T_READ2 || state_q == T_DIVIDE || state_q == T_FEEDBACK),
+    .in_read2      (state_q inside {T_READ2, T_KEPT, T_DIVIDEND, T_DIVIDE, T_FEEDBACK}),
     .ok_decided    (status_q == STATUS_OK),
-    .pass_used     (u_reader.pass_used_q),
+    .pass_free     (u_reader.pass_free_q),
     .header_used   (u_reader.header_used_q)
 );

@@ -22,7 +22,7 @@ module fj_rate_chk
     input logic                          r_ready,
     input logic                          in_read2,
     input logic                          ok_decided,
-    input logic            [        8:0] pass_used,
+    input logic            [        8:0] pass_free,
     input logic            [        5:0] header_used
 );
 
@@ -79,7 +79,7 @@ module fj_rate_chk
 
   // Reservations of the reader stay within its buffers
   a_pass_room :
-  assert property (@(posedge clk) disable iff (!rst_n) pass_used <= 9'd256)
+  assert property (@(posedge clk) disable iff (!rst_n) pass_free <= 9'd256)
   else $error("%m: pass beats reserved beyond the buffer");
 
   a_header_room :
