@@ -108,6 +108,9 @@ std::vector<RateGroup> hull_groups(const RateBlock& block, int layers, int64_t i
       const uint64_t clamped = gain > static_cast<__int128>(UINT64_MAX) ? UINT64_MAX : static_cast<uint64_t>(gain);
       group.slope = log2_domain(clamped) - log2_domain(static_cast<uint64_t>(spent));
     }
+    // L rounds each side, so a later hull group can come out a few steps steeper than the one
+    // before it; the running minimum keeps every block's kept groups a prefix in bin order
+    if (!groups.empty()) group.slope = std::min(group.slope, groups.back().slope);
     groups.push_back(group);
     current = best;
   }

@@ -60,7 +60,7 @@ int64_t empty_block_units(const RateBlock& block, int layers);
 // Header units charged to each pass of a block
 std::vector<int64_t> pass_header_units(const RateBlock& block, int layers);
 
-// Convex-hull groups of one block, each with its slope
+// Convex-hull groups of one block, each with its slope, made non-increasing along the block
 std::vector<RateGroup> hull_groups(const RateBlock& block, int layers, int64_t index);
 
 // Blocks in frame order (tiles in order, geometric order within a tile)

@@ -11,6 +11,7 @@
 #include "axil_driver.h"
 #include "fj_model_csr.h"
 #include "fj_regs.h"
+#include "irq_service.h"
 #include "sim.h"
 #include "verilated.h"
 
@@ -742,6 +743,98 @@ void test_completions(Context& t) {
   t.seq.check_read(channel_address(c, FJ_INT_STATUS));
 }
 
+// Completions serviced as software does it: events cleared, entries popped, codestreams
+// copied out of the ring with a wrap, and the read pointer held and then released
+void test_irq_service(Context& t) {
+  Rng& rng = t.sim.rng();
+  const unsigned c = 2;
+  constexpr uint32_t kRingBase = 0x80000000u;
+  constexpr uint32_t kRingSize = 0x400;
+  std::vector<uint8_t> ring(kRingSize);
+  for (uint8_t& byte : ring) byte = static_cast<uint8_t>(rng.next());
+
+  fj::IrqService service(
+      fj::RegisterAccess{[&](uint32_t address) { return t.seq.check_read(address); },
+                         [&](uint32_t address, uint32_t data) { return t.seq.write(address, data); }},
+      [&](uint64_t address, uint8_t* data, size_t length) {
+        const bool inside = address >= kRingBase && address + length <= uint64_t{kRingBase} + kRingSize;
+        t.sim.check(inside, "irq service: ring read 0x%" PRIx64 " + %zu outside the ring", address, length);
+        for (size_t i = 0; inside && i < length; ++i) data[i] = ring[address - kRingBase + i];
+      });
+  service.on_error([&](const std::string& text) { t.sim.error("irq service: %s", text.c_str()); });
+
+  t.seq.write(channel_address(c, FJ_OUT_RING_BASE), kRingBase);
+  t.seq.write(channel_address(c, FJ_OUT_RING_SIZE), kRingSize);
+  t.seq.write(channel_address(c, FJ_INT_ENABLE), FJ_INT_STATUS_DONE_MASK | FJ_INT_STATUS_RING_MASK);
+
+  // commit, then the completion entry, as fj_out does it
+  auto complete = [&](uint32_t tag, uint32_t offset, uint32_t length, uint8_t status, uint32_t commit) {
+    if (status == 0) {
+      t.bench.commit_pointer(c, commit);
+      t.sim.step(kSettle + 2);
+    }
+    Completion entry;
+    entry.channel = c;
+    entry.tag = tag;
+    entry.offset = offset;
+    entry.length = length;
+    entry.status = status;
+    t.bench.present_completion(tag % 2, entry, -1);
+    t.sim.run_until([&] { return !t.bench.completion_busy(tag % 2); });
+  };
+  auto serve = [&](unsigned expected) {
+    const uint64_t limit = t.sim.cycle() + 200;
+    t.sim.run_until([&] { return fj::IrqService::pending(t.bench.irq(), c) || t.sim.cycle() >= limit; });
+    t.sim.check(fj::IrqService::pending(t.bench.irq(), c), "irq service: no irq for channel %u", c);
+    const unsigned popped = service.service(c, t.sim.cycle());
+    t.sim.check(popped == expected, "irq service: popped %u entries, expected %u", popped, expected);
+  };
+  auto expect_copy = [&](const fj::ServicedEntry& entry, uint32_t tag, uint32_t offset, uint32_t length) {
+    t.sim.check(entry.tag == tag && entry.offset == offset && entry.length == length && entry.status == 0,
+                "irq service: entry tag 0x%x offset %u length %u status %u", entry.tag, entry.offset, entry.length,
+                entry.status);
+    bool same = entry.codestream.size() == length;
+    for (uint32_t i = 0; same && i < length; ++i) same = entry.codestream[i] == ring[(offset + i) % kRingSize];
+    t.sim.check(same, "irq service: bytes of tag 0x%x differ from the ring", tag);
+  };
+
+  // one frame, pointer moved past it
+  complete(0xa0, 0, 300, 0, 304);
+  serve(1);
+  if (service.has_entry(c)) expect_copy(service.take(c), 0xa0, 0, 300);
+  t.sim.check((service.take_events(c) & FJ_INT_STATUS_DONE_MASK) != 0, "irq service: DONE not seen");
+  t.sim.check(t.seq.check_read(channel_address(c, FJ_OUT_RING_RDPTR)) == 304, "irq service: read pointer not at 304");
+
+  // ring held: two frames copied, the second across the ring end, the pointer left alone
+  service.hold(c, true);
+  complete(0xa1, 304, 600, 0, 912);
+  serve(1);
+  complete(0xa2, 912, 300, 0, 192);
+  serve(1);
+  if (service.has_entry(c)) expect_copy(service.take(c), 0xa1, 304, 600);
+  if (service.has_entry(c)) expect_copy(service.take(c), 0xa2, 912, 300);
+  t.sim.check(t.seq.check_read(channel_address(c, FJ_OUT_RING_RDPTR)) == 304, "irq service: held pointer moved");
+
+  // a dropped frame copies nothing and moves nothing
+  complete(0xa3, 192, 0, 4, 0);
+  serve(1);
+  if (service.has_entry(c)) {
+    const fj::ServicedEntry entry = service.take(c);
+    t.sim.check(entry.status == 4 && entry.codestream.empty() && !entry.pointer_moved,
+                "irq service: RING entry status %u with %zu bytes copied", entry.status, entry.codestream.size());
+  }
+  t.sim.check((service.take_events(c) & FJ_INT_STATUS_RING_MASK) != 0, "irq service: RING not seen");
+
+  // release: the pointer moves past the last frame copied
+  service.hold(c, false);
+  t.sim.check(t.seq.check_read(channel_address(c, FJ_OUT_RING_RDPTR)) == 192, "irq service: released pointer");
+  t.sim.check(service.read_pointer(c) == 192, "irq service: its own pointer %u", service.read_pointer(c));
+  t.seq.check_read(channel_address(c, FJ_INT_STATUS));
+  t.seq.check_read(channel_address(c, FJ_CH_STATUS));
+  t.sim.check(!fj::IrqService::pending(t.bench.irq(), c), "irq service: irq still high after the service");
+  t.seq.write(channel_address(c, FJ_INT_ENABLE), 0);
+}
+
 // Ring pointers: read-pointer rules, commits and the clear on base or size writes
 void test_ring(Context& t) {
   const unsigned c = 1;
@@ -1128,6 +1221,7 @@ int main(int argc, char** argv) {
   test_descriptors(t);
   test_busy_start(t);
   test_completions(t);
+  test_irq_service(t);
   test_ring(t);
   test_irq(t);
   test_reset(t);

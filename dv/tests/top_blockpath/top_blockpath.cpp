@@ -41,6 +41,7 @@ constexpr uint64_t kCaseCycleLimit = 6000000;
 constexpr uint64_t kQuietCycles = 3000;
 constexpr unsigned kClientCoefficients = 0;
 constexpr unsigned kClientCoded = 1;
+constexpr unsigned kClientCodestream = 2;
 
 uint32_t channel_register(unsigned channel, uint32_t offset) { return FJ_CH_BASE(channel) + offset; }
 
@@ -700,6 +701,8 @@ class Bench {
           inside |= beat.address >= job->coef_base && beat.address + 16 <= job->coef_base + job->coef_size;
         if (client == kClientCoded)
           inside |= beat.address >= job->coded_base && beat.address + 16 <= job->coded_base + job->coded_size;
+        if (client == kClientCodestream)
+          inside |= beat.address >= job->out_base && beat.address + 16 <= job->out_base + kOutRingBytes;
       }
       if (!inside && stray++ < 4)
         sim_.error("write beat id 0x%02x at 0x%08" PRIx64 " outside its client's ring", beat.id, beat.address);
@@ -871,10 +874,11 @@ int main(int argc, char** argv) {
     for (FrameCase* job : jobs) {
       bench.check_frame(*job);
       const uint32_t channel_status = bench.read(channel_register(job->channel, FJ_CH_STATUS));
+      // the back end may already have finished the frame
       sim.check((channel_status & FJ_CH_STATUS_DESC_COUNT_MASK) == 0 &&
-                    (channel_status & FJ_CH_STATUS_IN_FLIGHT_MASK) >> FJ_CH_STATUS_IN_FLIGHT_SHIFT == 1,
-                "%s: CH_STATUS 0x%08x, expected no descriptor queued and one frame in flight", job->label.c_str(),
-                channel_status);
+                    (channel_status & FJ_CH_STATUS_IN_FLIGHT_MASK) >> FJ_CH_STATUS_IN_FLIGHT_SHIFT <= 1,
+                "%s: CH_STATUS 0x%08x, expected no descriptor queued and at most one frame in flight",
+                job->label.c_str(), channel_status);
       size_t blocks = 0;
       for (const TileExpect& tile : job->tiles) blocks += tile.blocks.size();
       const uint64_t cycles = job->done_cycle - job->push_cycle;
