@@ -16,7 +16,7 @@ PYTHON ?= python3
 
 include tools/tools.mk
 
-.PHONY: all versions lint test test-long test-report elab synth mutants FORCE
+.PHONY: all versions lint test test-long test-full test-report elab synth mutants FORCE
 FORCE:
 
 all: lint test elab
@@ -94,13 +94,21 @@ TEST_FRAGMENTS ?= $(sort $(wildcard dv/tests/*/test.mk))
 include $(TEST_FRAGMENTS)
 
 TEST_LONG ?= 0
+TEST_FULL ?= 0
+
+# Tests registered with _OUTSIDE_CI := 1 are long Verilator runs that `make test` leaves
+# out; `make test-full` runs them alone.
+OUTSIDE_CI_TESTS := $(foreach test,$(TESTS),$(if $(filter 1,$($(test)_OUTSIDE_CI)),$(test)))
 
 ifeq ($(origin TESTS),command line)
 RUN_MODEL_TESTS := $(filter $(TESTS),$(MODEL_TESTS))
 RUN_TESTS := $(filter-out $(MODEL_TESTS),$(TESTS))
+else ifeq ($(TEST_FULL),1)
+RUN_MODEL_TESTS :=
+RUN_TESTS := $(OUTSIDE_CI_TESTS)
 else
 RUN_MODEL_TESTS := $(MODEL_TESTS)
-RUN_TESTS := $(TESTS)
+RUN_TESTS := $(filter-out $(OUTSIDE_CI_TESTS),$(TESTS))
 endif
 
 ifeq ($(TEST_LONG),1)
@@ -316,6 +324,10 @@ test:
 # The four-state cases at full length (outside CI)
 test-long:
 	@$(MAKE) --no-print-directory -f $(THIS_MAKEFILE) TEST_LONG=1 test
+
+# The long Verilator runs kept outside CI
+test-full:
+	@$(MAKE) --no-print-directory -f $(THIS_MAKEFILE) TEST_FULL=1 test
 
 test-report: $(SCHEDULED_RESULTS)
 	@listed=" $$(awk '!/^[[:space:]]*(#|$$)/ {print $$1}' $(EXPECTED_FAILURES) 2>/dev/null | tr '\n' ' ') "; \
