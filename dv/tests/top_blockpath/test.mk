@@ -14,6 +14,7 @@ top_blockpath_SEEDS      := 1 2
 top_blockpath_CYCLES     := 40000000
 top_blockpath_ARGS       := +frames=dv/tests/cases/frames
 top_blockpath_SIMULATORS := verilator
+top_blockpath_OUTSIDE_CI := 1
 
 # The first case alone (96x64, one component, 8 bits, five levels), in every simulator
 TESTS += top_blockpath_small
