@@ -317,6 +317,7 @@ module fj_csr
   assign sched.enable = channel_enable;
   assign sched.desc_count = channel_desc_count;
   assign sched.compl_count = channel_compl_count;
+  assign sched.write_pointer = ring.write_pointer;
   assign irq = channel_irq & {NumChannels{rst_n}};
 
 endmodule

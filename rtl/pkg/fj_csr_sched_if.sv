@@ -7,6 +7,7 @@ interface fj_csr_sched_if;
   logic     [NumChannels-1:0][QueueCountW-1:0] desc_count;
   logic     [NumChannels-1:0][QueueCountW-1:0] compl_count;
   logic     [NumChannels-1:0][QueueCountW-1:0] frames_in_flight;
+  logic     [NumChannels-1:0][           31:0] write_pointer;
 
   // frame start: pop the head descriptor and snapshot into a frame context
   logic                                        start_valid;
@@ -18,6 +19,7 @@ interface fj_csr_sched_if;
       output enable,
       output desc_count,
       output compl_count,
+      output write_pointer,
       input frames_in_flight,
       input start_valid,
       input start_channel,
@@ -28,6 +30,7 @@ interface fj_csr_sched_if;
       input enable,
       input desc_count,
       input compl_count,
+      input write_pointer,
       output frames_in_flight,
       output start_valid,
       output start_channel,

@@ -328,7 +328,7 @@ module fj_sched
     if (config_pick) begin
       config_q.channel        <= config_channel;
       config_q.tag            <= fail_tag[config_channel];
-      config_q.offset         <= '0;
+      config_q.offset         <= csr.write_pointer[config_channel];
       config_q.length         <= '0;
       config_q.status         <= STATUS_CONFIG;
       config_q.coder_overflow <= 1'b0;
