@@ -6,7 +6,8 @@ started, and reviewed again later by reading the plan and the requirements.
 Each row below is a case that broke the plan, the fix that the architecture
 and the interface specification now carry, and the test or run that covers it.
 A test that has not landed yet is marked so. The cases of the second review
-are numbered R1 to R6.
+are numbered R1 to R6, and those of the code review of the landed block path
+C1 to C6.
 
 .. list-table::
    :header-rows: 1
@@ -24,9 +25,13 @@ are numbered R1 to R6.
      - high
      - A 22-bit lifting datapath, line buffers and LL cascade with 18 - B
        fractional bits, constants to about 22 fractional bits, rounding only
-       at the level outputs.
-     - NumPy accuracy test at 8, 10 and 12 bits on checkerboards, zone plates,
-       edges and noise, all five levels, within 2 LSB. Not landed.
+       at the level outputs. The exact rule is in the interface
+       specification, Sample transforms.
+     - ``dwt_unit``: every 9/7 coefficient of every level against the NumPy
+       double-precision lifting model, at 8 to 12 bits on one-pixel
+       checkerboards, zone plates, extremes and noise, zero to five levels,
+       widths 1 to 1024 and heights 1 to 2048 at odd and even origins,
+       one-sample subbands. Worst error 1.01 LSB.
    * - 2
      - A single-tile frame at 10:1. The allotment ignored SOT, SOD, empty
        packets, inclusion bits of left-out blocks and alignment, and
@@ -35,8 +40,15 @@ are numbered R1 to R6.
      - high
      - One frame-level allotment that subtracts every cost fixed by the
        geometry, with pass costs as upper bounds of data plus header bits.
-     - Budget sweep from the smallest codestream upward, single and
-       multi-tile, every order and layer count. Not landed.
+     - ``rate_unit``: a budget sweep from below the fixed costs to the full
+       cost, and random geometries with up to 16 tiles, 1 to 4 layers, 0 to 5
+       levels, 4:2:2 and several precinct sizes. Every decision, kept count
+       and final size matches the model, whose final size never exceeds the
+       budget. ``top_trim``: budget sweeps on single and multi-tile frames at
+       the top level, byte for byte with the model and never over budget.
+       ``top_corners``: a budget below the headers. ``encoder_selftest``: a
+       probe of 20,000 random block sets per seed never exceeds its
+       allotment.
    * - 3
      - A 1920 x 1080 frame split into a noise tile and a flat tile at 10:1.
        Per-tile allotment capped the noise tile at 53% of the budget and fill
@@ -44,8 +56,9 @@ are numbered R1 to R6.
      - high
      - Truncation is decided per frame from all its block records, and the
        coded ring holds a frame's worst case.
-     - Two-tile frame, noise beside flat content, fill at least 97% and PSNR
-       within 0.5 dB of optimal truncation. Not landed.
+     - ``rate_unit``: multi-tile frames trimmed with one cut bin for the
+       whole frame and filled in frame order, against the model. The fill and
+       PSNR of a noise tile beside a flat tile are not landed.
    * - 4
      - 64x64 blocks with 9-beat row bursts. Rows 28 and 56 of every block
        cross a 4 KiB boundary, which AXI4 forbids.
@@ -59,10 +72,12 @@ are numbered R1 to R6.
        reset, and the main header of frame 1 was written before the data of
        frame 0.
      - high
-     - The main header is written when packet building starts the frame,
-       after the channel's previous EOC.
-     - Back-to-back frames on one channel, each codestream matching the
-       model. Not landed.
+     - fj_out writes the main header when the frame's first tile-part starts,
+       at the write pointer as it stands once the channel's previous frame has
+       completed.
+     - ``out_unit``: eight back-to-back single-tile frames of one channel,
+       each codestream byte for byte against the model. ``top_corners``:
+       back-to-back frames at the top level.
    * - 6
      - Lossless 12-bit noise, an HH1 block of about 14 planes. About 7 KB of
        data plus a part-filled 64-byte page per pass overflowed 8 KiB, and
@@ -70,9 +85,10 @@ are numbered R1 to R6.
      - high
      - A 12 KiB coder buffer, 3 bytes per coefficient in the coded area, and
        on exhaustion the highest open pass is dropped first.
-     - ``coder_small_buffer`` builds fj_mq with 24 pages: the warning and the
-       kept passes are right, but the kept passes are not a prefix, so it
-       fails today. The lossless 12-bit noise round trip is not landed.
+     - ``coder_small_buffer`` builds fj_mq with 24 pages and checks the kept
+       prefix and the warning (see C3). ``top_lossless`` and ``top_corners``
+       round-trip lossless 12-bit noise exactly, with ``CODER_OVERFLOW``
+       clear.
    * - 7
      - A driver stops popping completions on a channel whose ring is held
        full. Six RING completions arrive for four entries, so the output
@@ -82,8 +98,10 @@ are numbered R1 to R6.
        frames in flight are below four.
      - ``sched_unit``: a channel that never pops its completions starts
        exactly four frames while the others finish. The completion queue's
-       overflow assertion runs in ``csr_unit``. The held-full ring at the top
-       level is not landed.
+       overflow assertion runs in ``csr_unit``. ``out_unit``: six frames on a
+       held-full ring each complete with RING at their first beat, one entry
+       per frame, while another channel's frames commit. ``top_corners``: a
+       held-full ring at the top level.
    * - 8
      - Software writes FILTER and then LEVELS while a frame waits for a frame
        context. Depending on DRAM timing the frame gets the old set, a mix, or
@@ -103,8 +121,8 @@ are numbered R1 to R6.
        applied at frame n + 2, no update from AXI, CONFIG or BUDGET frames.
      - ``rdest_unit``: frames whose blocks are decided out of frame order,
        feedback of frame s - 1 arriving before frame s, loads, and no update
-       from AXI, CONFIG or BUDGET frames, against the model. The top-level
-       runs are not landed.
+       from AXI, CONFIG or BUDGET frames, against the model. ``top_corners``
+       checks ``CH_THRESHOLD`` after BUDGET, AXI and RING frames.
    * - 10
      - A 96 x 64 frame with 9/7 and five levels. Narrow subbands make spill
        bursts of about 22 samples, and 16 write slots at 400 cycles carry
@@ -128,11 +146,15 @@ are numbered R1 to R6.
        share is 8.5 blocks, so whole-block dispatch is 5.5 to 6.3% off even
        when perfect.
      - high
-     - Coder jobs under a per-channel job cap, weighted fair queuing with a
-       lag below one job, fairness measured with the coder pool as the
-       bottleneck.
-     - ``sched_fairness`` over every 256-block window. It fails today (worst
-       window 9.2% off), see the known issues.
+     - Coder jobs under a per-channel job cap, dispatched by WF2Q+ with exact
+       work charges. A channel stays backlogged while it has a block ready or
+       in a coder and keeps up to one largest charge of credit behind the
+       system virtual time, so it does not lose its place between two jobs of
+       a block. Fairness is measured with the coder pool as the bottleneck.
+     - ``sched_fairness`` over every 256-block window: weights
+       1:1:2:2:4:4:8:8 have 0 of 256 windows beyond 5% (worst 3.06%), and
+       weights 1 and 8 have 0 of 300 (worst 3.30%). ``make formal`` proves the
+       lag bound by k-induction at a small size.
    * - 13
      - A coded ring smaller than one frame's worst case. The frame's early
        tiles fill it and its last tile is never admitted.
@@ -140,7 +162,8 @@ are numbered R1 to R6.
      - Ring sizes are checked at frame start, status CONFIG.
      - ``sched_unit``: rings at, one beat below and far below their need,
        each a CONFIG completion with nothing admitted. ``top_blockpath``: a
-       coded ring 16 bytes too small at the top level.
+       coded ring 16 bytes too small at the top level. ``top_short`` and
+       ``top_corners``: a CONFIG completion, its events and the next frame.
    * - R1
      - A one-tile 96 x 64 frame. The last coder's record write takes 400
        cycles to answer, rate control reads the record at once and gets a
@@ -152,8 +175,8 @@ are numbered R1 to R6.
        visible only when the write response is issued.
      - The memory model makes written data visible only at the write
        response in every test. ``coder_unit`` checks that a job's done comes
-       only after all its write responses. The top-level rate test is not
-       landed.
+       only after all its write responses. The top-level tests decide every
+       frame from records written under random write latency.
    * - R2
      - Channel 0 runs alone for a minute, then channel 1 of equal weight is
        enabled. Its virtual counter is a minute behind, so it wins every
@@ -171,7 +194,8 @@ are numbered R1 to R6.
      - high
      - Passes are grouped at the points of each block's convex hull, with the
        slope of a group from its summed distortion and length.
-     - Rate unit test with that block, and the quality target. Not landed.
+     - ``rate_unit``: every block's hull groups and kept passes against the
+       model on random pass data. The quality target is not measured.
    * - R4
      - A 64 KiB ring with the read pointer at 0 and the write pointer at
        49152 takes a codestream of exactly 16384 bytes. No beat passes the
@@ -180,7 +204,11 @@ are numbered R1 to R6.
      - high
      - Equal pointers mean empty and one 16-byte beat always stays free. A
        frame that would make the pointers equal is dropped with RING.
-     - Top-level test ending a frame exactly on the read pointer. Not landed.
+     - ``out_unit``: with a 2 KiB ring, a frame that would end exactly on the
+       read pointer is dropped with RING and one 16 bytes shorter commits. The
+       checker of the byte packer asserts that no beat is written onto the
+       read pointer. ``top_corners`` holds the read pointer at 0 so that a
+       frame would end exactly on it, then releases it and wraps.
    * - R5
      - 32x32 code-blocks. A block row is 72 bytes, so the spill needs about
        22 outstanding writes at 400 cycles and 16 carry only 1.28 samples per
@@ -198,5 +226,66 @@ are numbered R1 to R6.
      - A block may be cut into up to 16 jobs, down to one plane each, and the
        512-byte block record holds every job's coded-area address.
      - ``rdest_unit``: job caps down to one plane per job, up to 16 jobs.
-       ``sched_unit`` dispatches them in order. The fairness target is not met
+       ``sched_unit`` dispatches them in order. The fairness target is met
        (``sched_fairness``).
+   * - C1
+     - Lossless 16-plane blocks, where every MQ engine holds five or six
+       passes. The engines took 0.65 decisions per cycle, because round robin
+       gave a dense pass a third of the cycles behind two other passes, and a
+       pass can issue only every other cycle.
+     - medium
+     - The pass that issued two cycles earlier goes first, so a dense pass
+       keeps every other cycle. The output-queue credit is a registered check
+       off the issue path.
+     - ``engine_unit``: one engine with two or more lanes holding symbols
+       takes a decision in every such cycle, checked by a count and by the
+       ``a_full_rate`` assertion. ``coder_throughput``.
+   * - C2
+     - No coder rate followed from the engines, and lossless jobs ran at
+       86.7% of what the engines allow.
+     - medium
+     - A coder needs at least max(C, E, 2P) cycles for a job of C
+       coefficients whose busiest engine takes E decisions and busiest pass
+       P, and every job must reach 90% of that rate. The pass FIFOs are not
+       pooled, because no job was found whose scan stalls on FIFO depth.
+     - ``coder_throughput`` checks every job against 90% of its bound
+       (lossless 99.3%, top three planes 94.8%, 10:1 mix 98.2%).
+       ``coder_gap`` measures the start of the next job, 51 cycles at most
+       against 16, and fails (see the known issues).
+   * - C3
+     - A 24-page coder buffer. fj_mq dropped the highest open pass while
+       higher passes had already ended and were kept, so the block kept
+       passes after a gap and could not be decoded past it.
+     - high
+     - The highest pass not yet dropped, ended or open, is dropped, its bytes
+       taken out of the kept total and its pages returned. A dropped pass's
+       symbols are discarded without taking engine cycles.
+     - ``coder_small_buffer``, ``engine_unit`` (drops) and the
+       ``a_kept_prefix`` assertion.
+   * - C4
+     - A read client holds ``r_ready`` low, for example a prefetch buffer
+       whose slot pool is full. Its beats block the shared R register of
+       fj_mem and every other client's reads stop, so one channel's full
+       slots or ring delay the others. The same holds for ``b_ready``.
+     - high
+     - A read client issues a request only with room reserved for the whole
+       burst, and every client takes every R beat and B response at once.
+       fj_mem keeps RREADY and BREADY high and asserts at each client port
+       that every beat offered is taken in the same cycle.
+     - ``mem_unit``: one read client stops consuming and issues nothing for
+       6,000 cycles while the others read at 1.000 and write at 1.000 beats
+       per cycle. The assertions run in every test that includes fj_mem.
+   * - C5
+     - Weights 1:1:2:2:4:4:8:8. Every job was charged at least 256 work
+       while the jobs were 40 to 170, so dispatch shared out job counts
+       rather than work, and 315 of 700 windows were more than 5% off.
+     - high
+     - WF2Q+ with the job's own work as its charge, see row 12.
+     - ``sched_fairness`` and ``make formal``, see row 12.
+   * - C6
+     - Array reads that can index past their arrays (component index 3,
+       subband entries past 47, coder index 6 and 7, pass index 46 to 63).
+       Simulation gives X there and another synthesis any value.
+     - low
+     - Each array is sized to its index range or the index is clamped.
+     - ``make elab`` gives no such warning.

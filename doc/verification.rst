@@ -103,12 +103,45 @@ Tests
        pass and every record field, with six coders busy, random blocks of
        every size and kind, jobs of one plane to whole blocks, write
        responses delayed, and the done report only after every response.
-       ``coder_job_overlap`` offers jobs early and ``coder_throughput``
-       measures the coder rates.
+       ``coder_job_overlap`` offers jobs early, ``coder_throughput`` checks
+       every job's rate against 90% of its bound, ``coder_small_buffer``
+       builds fj_mq with 24 pages and checks the kept prefix, and
+       ``coder_gap`` measures the start of the next job.
+   * - ``engine_unit``
+     - One MQ engine against the model's MQ encoder, with drops and
+       backpressure, counting a decision in every cycle in which two lanes
+       hold symbols.
+   * - ``rate_unit``
+     - fj_rate on fj_mem, with block records written from the model: every
+       frame decision, kept count per block, coded and final size against the
+       model's allotment and trimming, on random geometries, a budget sweep,
+       poisoned frames and read errors in either record read. It prints the
+       cycles per block.
+   * - ``t2_unit``
+     - fj_t2 on fj_mem, with records and coded passes written from the model:
+       every tile's packet bytes against the model for all five orders, one to
+       four layers, several jobs per block, trimmed, refused and dropped frames
+       and read errors. It prints the header cycles per block and the output
+       bytes per cycle.
+   * - ``out_unit``
+     - fj_out on fj_mem: the ring contents against the model's markers for
+       every format and level count, ring wraps, drops at and one beat before
+       the read pointer, a held-full ring, write errors, refused frames,
+       several channels, commit timing, completions and the bytes per cycle.
    * - ``top_blockpath``
      - fj_top programmed through its registers, frames loaded into the memory
        model: every block record, coded pass and coefficient area in DRAM
        against the model, on one and two channels, with a CONFIG case.
+   * - ``top_short``, ``top_lossless``, ``top_corners``, ``top_trim``
+     - fj_top programmed through its registers, with an interrupt service
+       that pops completions and copies each committed codestream out of its
+       ring: every codestream byte for byte against the model, ffmpeg decodes
+       it back to the input, no budget exceeded, no 0xFF in coded data followed
+       by a byte above 0x8F, and every code-block in exactly one packet.
+       ``top_short`` runs one small frame with a reset in mid-traffic and
+       accesses in the first cycle after it. ``top_lossless`` runs every test
+       frame at 8, 10 and 12 bits, ``top_corners`` the BUDGET, ring, AXI-error
+       and back-to-back cases and ``top_trim`` budgets that trim passes.
    * - ``encoder_selftest``
      - The whole codestream model: every lossless codestream decoded by ffmpeg
        back to the input, budgets never exceeded, and every block found in
@@ -154,9 +187,14 @@ not complete yet.
      - ``make synth``
      - A sign-off step, run on the full-size design outside the checks of
        each change.
+   * - The long whole-block runs (tests registered with ``_OUTSIDE_CI``)
+     - ``make test-full``
+     - Verilator runs fj_top at about 600 cycles per CPU second, so the full
+       frame set, the corner cases and the trimming sweep take hours. CI runs
+       ``top_short`` and the reduced top-level cases.
    * - Formal proofs
      - ``make formal``
-     - Not every proof is decided yet (see the known issues).
+     - The proofs take several minutes each and are not yet part of CI.
 
 Invariants
 ----------
