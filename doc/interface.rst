@@ -752,7 +752,9 @@ codestream within its budget, and the sizes are reported with status AXI.
 
 Each channel keeps an adapted threshold. The coded size of frame n updates the
 threshold used by frame n + 2, whatever the timing, and frames that end with
-AXI, CONFIG or BUDGET make no update. With C the frame's bytes before trimming
+AXI, CONFIG or BUDGET make no update. The rate unit sends a frame's sizes only
+after the frame's completion entry has left the output unit, with status AXI
+when that entry's status is AXI. With C the frame's bytes before trimming
 (fixed costs plus every coded pass) and B its budget, the update adds
 ``(L(C) - L(B + B / 32)) / 2`` (arithmetic shift) to the threshold, which
 saturates at the 16-bit signed range. A frame that applies a copy with

@@ -270,7 +270,8 @@ module fj_top
       .frame_decided(frame_decided),
       .block_keep   (block_keep),
       .feedback     (rate_feedback),
-      .poison       (poison[PoisonRate])
+      .poison       (poison[PoisonRate]),
+      .completion   (completion[ComplSourceOut])
   );
 
   // packet builder

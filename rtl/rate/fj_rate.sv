@@ -18,7 +18,8 @@ module fj_rate
           fj_stream_if.src    frame_decided,
           fj_stream_if.src    block_keep,
           fj_pulse_if.src     feedback,
-          fj_pulse_if.src     poison
+          fj_pulse_if.src     poison,
+          fj_stream_if.mon    completion
 );
 
   localparam int unsigned NumReadWords = 9;
@@ -178,6 +179,9 @@ module fj_rate
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                      feedback_valid_q;
   rate_feedback_t                            feedback_q;
+  rate_feedback_t                            formed_q;
+  logic                                      formed_valid_q;
+  logic                                      formed_taken;
   logic                                      poison_valid_q;
 
   // Division of the kept units by seven, rounded up
@@ -197,6 +201,33 @@ module fj_rate
   logic            [            LowW:0]      kept_low;
   logic            [          LowW+1:0]      dividend_low;
   logic            [               3:0]      remainder_shift;
+
+  // Feedback held until the frame's completion entry
+  logic                                      done_transfer;
+  logic                                      done_axi;
+  logic                                      early_now;
+  logic                                      early_q;
+  logic                                      early_axi_q;
+  logic                                      pending_pop;
+  logic                                      pending_push;
+  logic                                      direct_send;
+  logic            [   NumChannels-1:0]      pending_valid;
+  logic            [   NumChannels-1:0]      pending_push_channel;
+  logic            [   NumChannels-1:0]      pending_pop_channel;
+  rate_feedback_t  [   NumChannels-1:0]      pending_head;
+  // Only the channel and status of a completion matter here
+  /* verilator lint_off UNUSEDSIGNAL */
+  completion_t                               done;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // Each channel has at most two frames between decision and completion, so
+  // the pending queues never fill. Their counts go to the checker alone.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic            [   NumChannels-1:0][1:0] pending_count;
+  logic            [   NumChannels-1:0]      pending_in_ready;
+  logic            [   NumChannels-1:0]      pending_full;
+  logic            [   NumChannels-1:0]      pending_empty;
+  logic            [   NumChannels-1:0]      pending_almost_full;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign accept = frame_coded.valid && ready_q;
   assign frame_end = group_valid && group_final && info.block.frame_last;
@@ -228,7 +259,7 @@ module fj_rate
         T_KEPT: state_q <= T_DIVIDEND;
         T_DIVIDEND: state_q <= T_DIVIDE;
         T_DIVIDE: if (divide_step_q == DivideStepW'(DivideW)) state_q <= T_FEEDBACK;
-        T_FEEDBACK: if (keep_empty) state_q <= T_IDLE;
+        T_FEEDBACK: if (formed_taken) state_q <= T_IDLE;
         default: state_q <= T_IDLE;
       endcase
     end
@@ -665,11 +696,9 @@ module fj_rate
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      feedback_valid_q <= 1'b0;
-      poison_valid_q   <= 1'b0;
+      poison_valid_q <= 1'b0;
     end else begin
-      feedback_valid_q <= state_q == T_FEEDBACK && keep_empty;
-      poison_valid_q   <= (state_q == T_DECIDE && frame_decided.ready && read_error_q) ||
+      poison_valid_q <= (state_q == T_DECIDE && frame_decided.ready && read_error_q) ||
           (late_error && !late_error_q);
     end
   end
@@ -688,17 +717,99 @@ module fj_rate
   assign feedback_status = late_error_q ? STATUS_AXI : status_q;
 
   always_ff @(posedge clk) begin
-    if (state_q == T_FEEDBACK) begin
-      feedback_q.channel <= frame_q.channel;
-      feedback_q.sequence_number <= sequence_q;
-      feedback_q.status <= feedback_status;
-      feedback_q.coded_bytes <= feedback_status == STATUS_AXI ? '0 : saturate(
+    if (!rst_n) begin
+      formed_valid_q <= 1'b0;
+    end else if (formed_taken) begin
+      formed_valid_q <= 1'b0;
+    end else if (state_q == T_FEEDBACK && keep_empty) begin
+      formed_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == T_FEEDBACK && !formed_valid_q) begin
+      formed_q.channel <= frame_q.channel;
+      formed_q.sequence_number <= sequence_q;
+      formed_q.status <= feedback_status;
+      formed_q.coded_bytes <= feedback_status == STATUS_AXI ? '0 : saturate(
           fixed_q + coded_length_q
       );
-      feedback_q.final_bytes <= feedback_status == STATUS_OK ? saturate(
+      formed_q.final_bytes <= feedback_status == STATUS_OK ? saturate(
           fixed_q + BytesW'(quotient_q)
       ) : '0;
     end
+  end
+
+  // Completions from the output unit. A frame whose codestream writes fail
+  // completes with AXI long after we decided it, so its feedback waits here
+  // and then goes out with AXI, which makes no threshold update.
+  assign done          = completion_t'(completion.data);
+  assign done_transfer = completion.valid && completion.ready;
+  assign done_axi      = done.status == STATUS_AXI;
+
+  for (genvar c = 0; c < NumChannels; c++) begin : g_pending
+    assign pending_push_channel[c] = pending_push && formed_q.channel == channel_t'(c);
+    assign pending_pop_channel[c]  = pending_pop && done.channel == channel_t'(c);
+
+    fj_fifo #(
+        .WIDTH($bits(rate_feedback_t)),
+        .DEPTH(2)
+    ) u_pending (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .in_valid   (pending_push_channel[c]),
+        .in_ready   (pending_in_ready[c]),
+        .in_data    (formed_q),
+        .out_valid  (pending_valid[c]),
+        .out_ready  (pending_pop_channel[c]),
+        .out_data   (pending_head[c]),
+        .count      (pending_count[c]),
+        .full       (pending_full[c]),
+        .empty      (pending_empty[c]),
+        .almost_full(pending_almost_full[c])
+    );
+  end
+
+  // A completion finds its channel's queue empty only when it belongs to the
+  // frame still being finished here. We note it and send that frame's
+  // feedback as soon as it is formed.
+  assign pending_pop = done_transfer && pending_valid[done.channel];
+  assign early_now   = done_transfer && !pending_valid[done.channel];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || direct_send) begin
+      early_q <= 1'b0;
+    end else if (early_now) begin
+      early_q     <= 1'b1;
+      early_axi_q <= done_axi;
+    end
+  end
+
+  // The direct send waits a cycle when a queued feedback goes out
+  assign direct_send  = formed_valid_q && (early_q || early_now) && !pending_pop;
+  assign pending_push = formed_valid_q && !early_q && !early_now;
+  assign formed_taken = direct_send || pending_push;
+
+  function automatic rate_feedback_t finish(input rate_feedback_t formed, input logic axi);
+    finish = formed;
+    if (axi) begin
+      finish.status      = STATUS_AXI;
+      finish.coded_bytes = '0;
+      finish.final_bytes = '0;
+    end
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      feedback_valid_q <= 1'b0;
+    end else begin
+      feedback_valid_q <= pending_pop || direct_send;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pending_pop) feedback_q <= finish(pending_head[done.channel], done_axi);
+    else if (direct_send) feedback_q <= finish(formed_q, early_q ? early_axi_q : done_axi);
   end
 
   assign feedback.valid = rst_n && feedback_valid_q;

@@ -42,7 +42,12 @@ module fj_rate_lint
     output logic            feedback_valid,
     output rate_feedback_t  feedback_data,
     output logic            poison_valid,
-    output frame_ref_t      poison_data
+    output frame_ref_t      poison_data,
+
+    // Completions leaving the output unit
+    input logic        completion_valid,
+    input logic        completion_ready,
+    input completion_t completion_data
 );
 
   fj_stream_if #(.T(frame_coded_t)) frame_coded ();
@@ -50,6 +55,7 @@ module fj_rate_lint
   fj_stream_if #(.T(block_keep_t)) block_keep ();
   fj_pulse_if #(.T(rate_feedback_t)) feedback ();
   fj_pulse_if #(.T(frame_ref_t)) poison ();
+  fj_stream_if #(.T(completion_t)) completion ();
   fj_ctx_rd_if ctx_rd ();
   fj_mem_rd_if mem_rd ();
 
@@ -87,6 +93,9 @@ module fj_rate_lint
   assign feedback_data       = feedback.data;
   assign poison_valid        = poison.valid;
   assign poison_data         = poison.data;
+  assign completion.valid    = completion_valid;
+  assign completion.ready    = completion_ready;
+  assign completion.data     = completion_data;
 
   fj_rate u_rate (
       .clk          (clk),
@@ -97,7 +106,8 @@ module fj_rate_lint
       .frame_decided(frame_decided),
       .block_keep   (block_keep),
       .feedback     (feedback),
-      .poison       (poison)
+      .poison       (poison),
+      .completion   (completion)
   );
 
 endmodule

@@ -55,6 +55,12 @@ module fj_rate_tb
     output logic [ChannelW-1:0] poison_channel,
     output logic [ContextW-1:0] poison_context,
 
+    // completions leaving the output unit
+    input logic                completion_valid,
+    input logic                completion_ready,
+    input logic [ChannelW-1:0] completion_channel,
+    input logic [         2:0] completion_status,
+
     // AXI4 master
     output logic                m_axi_awvalid,
     input  logic                m_axi_awready,
@@ -92,6 +98,7 @@ module fj_rate_tb
   fj_stream_if #(.T(block_keep_t)) block_keep ();
   fj_pulse_if #(.T(rate_feedback_t)) feedback ();
   fj_pulse_if #(.T(frame_ref_t)) poison ();
+  fj_stream_if #(.T(completion_t)) completion ();
   fj_ctx_rd_if ctx_rd ();
   fj_mem_rd_if rd[NumReadClients] ();
   fj_mem_wr_if wr[NumWriteClients] ();
@@ -108,9 +115,22 @@ module fj_rate_tb
     coded.poisoned   = coded_poisoned;
   end
 
-  assign frame_coded.valid      = coded_valid;
-  assign frame_coded.data       = coded;
-  assign coded_ready            = frame_coded.ready;
+  assign frame_coded.valid = coded_valid;
+  assign frame_coded.data  = coded;
+  assign coded_ready       = frame_coded.ready;
+
+  // completion
+  completion_t done;
+
+  always_comb begin
+    done         = '0;
+    done.channel = completion_channel;
+    done.status  = status_e'(completion_status);
+  end
+
+  assign completion.valid       = completion_valid;
+  assign completion.ready       = completion_ready;
+  assign completion.data        = done;
 
   // frame context
   assign ctx_req_valid          = ctx_rd.req_valid;
@@ -183,7 +203,8 @@ module fj_rate_tb
       .frame_decided(frame_decided),
       .block_keep   (block_keep),
       .feedback     (feedback),
-      .poison       (poison)
+      .poison       (poison),
+      .completion   (completion)
   );
 
   fj_mem u_mem (

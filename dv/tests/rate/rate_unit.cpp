@@ -82,6 +82,10 @@ struct Frame {
   bool decided = false;
   size_t keeps = 0;
   bool fed_back = false;
+  bool completed = false;
+  bool completion_axi = false;  // the output unit completes the frame with AXI
+  uint64_t complete_after = 0;
+  uint64_t complete_cycle = 0;
   uint64_t offered_cycle = 0;
   uint64_t accepted_cycle = 0;
   uint64_t done_cycle = 0;
@@ -250,6 +254,8 @@ class Bench : public fj::Agent {
   std::deque<Frame*> decided;  // waiting for keeps and feedback
   double decided_stall = 0.3;
   double keep_stall = 0.3;
+  double completion_stall = 0.3;
+  double completion_axi = 0.2;
   bool present_now = false;
   uint64_t cycle = 0;
 
@@ -267,6 +273,15 @@ class Bench : public fj::Agent {
     }
     top_.decided_ready = !tick.in_reset && !rng_.chance(decided_stall);
     top_.keep_ready = !tick.in_reset && !rng_.chance(keep_stall);
+
+    // Completions leave in decision order within a channel, and a frame once offered stays offered
+    if (!completing_) completing_ = next_completion();
+    top_.completion_valid = !tick.in_reset && completing_ != nullptr;
+    top_.completion_ready = !tick.in_reset && !rng_.chance(completion_stall);
+    if (completing_) {
+      top_.completion_channel = completing_->channel;
+      top_.completion_status = completing_->completion_axi ? kStatusAxi : kStatusOk;
+    }
   }
 
   void commit(const Tick& tick) override {
@@ -284,6 +299,12 @@ class Bench : public fj::Agent {
     // tile_last is data of the keep, so it is checked for X only with keep_valid
     if (top_.keep_valid && unknown) checker_.check(!unknown("keep_tile_last"), "keep_tile_last unknown with keep_valid");
     if (top_.keep_valid && top_.keep_ready) on_keep();
+    if (top_.completion_valid && top_.completion_ready && completing_) {
+      completing_->completed = true;
+      if (completing_->keeps < expected_keeps(*completing_)) ++early_completions;
+      completing_->complete_cycle = tick.cycle;
+      completing_ = nullptr;
+    }
     if (top_.feedback_valid) on_feedback();
     if (top_.poison_valid) on_poison();
   }
@@ -292,6 +313,7 @@ class Bench : public fj::Agent {
     queue.clear();
     decided.clear();
     next_offer_ = 0;
+    completing_ = nullptr;
   }
 
   void add(Frame* f) {
@@ -306,10 +328,25 @@ class Bench : public fj::Agent {
   uint64_t decisions = 0;
   uint64_t keeps = 0;
   uint64_t poisons = 0;
+  uint64_t axi_completions = 0;
+  uint64_t axi_overrides = 0;       // OK frames reported with AXI from their completion
+  uint64_t early_completions = 0;   // completions ahead of the frame's last block keep
   std::function<bool(const char*)> unknown;
 
  private:
   Frame* offered() { return next_offer_ < queue.size() ? queue[next_offer_] : nullptr; }
+
+  // The oldest decided frame of some channel whose completion is due
+  Frame* next_completion() {
+    uint32_t waiting = 0;
+    for (Frame* d : decided) {
+      if (d->completed) continue;
+      const uint32_t bit = 1u << d->channel;
+      if (!(waiting & bit) && d->complete_after <= cycle) return d;
+      waiting |= bit;
+    }
+    return nullptr;
+  }
 
   Frame* first_undecided() {
     for (Frame* f : queue)
@@ -336,6 +373,10 @@ class Bench : public fj::Agent {
                      f->sequence, top_.decided_coder_overflow, overflow);
     checker_.check(top_.decided_clip == 0, "clip set");
     f->decided = true;
+    // Some completions come before the frame's last block keep, most after it
+    f->completion_axi = rng_.chance(completion_axi);
+    f->complete_after = cycle + 1 + (rng_.chance(0.3) ? rng_.below(20) : rng_.below(600));
+    if (f->completion_axi) ++axi_completions;
     decided.push_back(f);
     // the second read starts after the decision, so an error set now hits it alone
     if (f->late_error)
@@ -383,16 +424,19 @@ class Bench : public fj::Agent {
   void on_feedback() {
     Frame* f = nullptr;
     for (Frame* d : decided)
-      if (!d->fed_back) {
+      if (!d->fed_back && d->channel == top_.feedback_channel) {
         f = d;
         break;
       }
-    if (!checker_.check(f != nullptr, "feedback without a decided frame")) return;
+    if (!checker_.check(f != nullptr, "feedback of channel %u without a decided frame", top_.feedback_channel)) return;
     checker_.check(f->keeps == expected_keeps(*f), "feedback before the frame's last block keep");
+    checker_.check(f->completed && f->complete_cycle < cycle, "frame seq %u: feedback before its completion",
+                   f->sequence);
     checker_.check(top_.feedback_channel == f->channel && top_.feedback_sequence == f->sequence,
                    "feedback of channel %u seq %u, expected %u %u", top_.feedback_channel, top_.feedback_sequence,
                    f->channel, f->sequence);
-    const unsigned status = f->late_error ? kStatusAxi : f->status;
+    const unsigned status = f->late_error || f->completion_axi ? kStatusAxi : f->status;
+    if (f->completion_axi && f->status == kStatusOk && !f->late_error) ++axi_overrides;
     checker_.check(top_.feedback_status == status, "feedback status %u, expected %u", top_.feedback_status, status);
     uint64_t coded = status == kStatusAxi ? 0 : static_cast<uint64_t>(f->fixed_bytes) + f->coded_bytes;
     uint64_t final_bytes = 0;
@@ -421,6 +465,7 @@ class Bench : public fj::Agent {
   Rng rng_;
   fj::AxiMem& memory_;
   size_t next_offer_ = 0;
+  Frame* completing_ = nullptr;
 };
 
 struct Harness {
@@ -686,6 +731,12 @@ int main(int argc, char** argv) {
   }
 
   reset_phase(false);
+
+  std::printf("rate: %" PRIu64 " completions with AXI, %" PRIu64 " of them on OK frames, %" PRIu64
+              " completions ahead of the last block keep\n",
+              bench.axi_completions, bench.axi_overrides, bench.early_completions);
+  sim.check(bench.axi_overrides > 0 && bench.early_completions > 0,
+            "no OK frame completed with AXI, or no completion came ahead of its frame's keeps");
 
   if (h.blocks_decided > 0)
     std::printf("rate: %" PRIu64 " blocks decided in %" PRIu64 " cycles\n", h.blocks_decided, h.cycles_deciding);

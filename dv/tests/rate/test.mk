@@ -1,4 +1,4 @@
-# fj_rate on fj_mem against the allotment model: decisions, kept passes, feedback, errors and resets.
+# fj_rate on fj_mem against the allotment model: decisions, kept passes, feedback after completions, errors and resets.
 # rate_short runs the short case alone (+short=1) in every simulator.
 RATE_UNIT_CPP := dv/tests/rate/rate_unit.cpp dv/harness/axi_mem.cpp dv/model/fj_model_rate.cpp \
   dv/model/fj_model_frame.cpp dv/model/fj_model_t2.cpp dv/model/fj_model_codestream.cpp \

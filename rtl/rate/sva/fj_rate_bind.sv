@@ -20,5 +20,12 @@ bind fj_rate fj_rate_chk u_rate_chk (
     .in_read2      (state_q inside {T_READ2, T_KEPT, T_DIVIDEND, T_DIVIDE, T_FEEDBACK}),
     .ok_decided    (status_q == STATUS_OK),
     .pass_free     (u_reader.pass_free_q),
-    .header_used   (u_reader.header_used_q)
+    .header_used   (u_reader.header_used_q),
+    .pending_push  (pending_push_channel),
+    .pending_count (pending_count),
+    .done_transfer (done_transfer),
+    .done_channel  (done.channel),
+    .early_now     (early_now),
+    .early_noted   (early_q),
+    .frame_channel (frame_q.channel)
 );

@@ -6,24 +6,31 @@ module fj_rate_chk
     input logic clk,
     input logic rst_n,
 
-    input logic                          coded_ready,
-    input logic                          decided_valid,
-    input logic                          decided_ready,
-    input frame_decision_t               decided_data,
-    input logic                          keep_valid,
-    input logic                          keep_ready,
-    input block_keep_t                   keep_data,
-    input logic                          feedback_valid,
-    input logic                          poison_valid,
-    input logic                          ar_valid,
-    input logic                          ar_ready,
-    input logic            [MemLenW-1:0] ar_len,
-    input addr_t                         ar_addr,
-    input logic                          r_ready,
-    input logic                          in_read2,
-    input logic                          ok_decided,
-    input logic            [        8:0] pass_free,
-    input logic            [        5:0] header_used
+    input logic                                   coded_ready,
+    input logic                                   decided_valid,
+    input logic                                   decided_ready,
+    input frame_decision_t                        decided_data,
+    input logic                                   keep_valid,
+    input logic                                   keep_ready,
+    input block_keep_t                            keep_data,
+    input logic                                   feedback_valid,
+    input logic                                   poison_valid,
+    input logic                                   ar_valid,
+    input logic                                   ar_ready,
+    input logic            [    MemLenW-1:0]      ar_len,
+    input addr_t                                  ar_addr,
+    input logic                                   r_ready,
+    input logic                                   in_read2,
+    input logic                                   ok_decided,
+    input logic            [            8:0]      pass_free,
+    input logic            [            5:0]      header_used,
+    input logic            [NumChannels-1:0]      pending_push,
+    input logic            [NumChannels-1:0][1:0] pending_count,
+    input logic                                   done_transfer,
+    input channel_t                               done_channel,
+    input logic                                   early_now,
+    input logic                                   early_noted,
+    input channel_t                               frame_channel
 );
 
   fj_handshake_chk #(
@@ -85,5 +92,23 @@ module fj_rate_chk
   a_header_room :
   assert property (@(posedge clk) disable iff (!rst_n) header_used <= 6'd32)
   else $error("%m: header reads reserved beyond the buffer");
+
+  // Pending feedback: at most two frames of a channel, one per frame context,
+  // and a completion with none queued belongs to the frame still in hand
+  for (genvar c = 0; c < NumChannels; c++) begin : g_pending
+    a_pending_max :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        in_read2 && frame_channel == channel_t'(c) |-> pending_count[c] < 2'd2)
+    else $error("%m: a third frame decided with two feedbacks pending");
+
+    a_pending_overflow :
+    assert property (@(posedge clk) disable iff (!rst_n) pending_push[c] |-> pending_count[c] < 2'd2)
+    else $error("%m: feedback pushed with two frames pending");
+  end
+
+  a_pending_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      early_now |-> in_read2 && !early_noted && done_channel == frame_channel)
+  else $error("%m: completion of channel %0d with no decided frame pending", done_channel);
 
 endmodule
