@@ -52,9 +52,11 @@ Failing tests
        the last coefficient of the previous one, against a bound of 16. The
        fetch and scan pipeline restarts for every job, and fj_mq takes the
        next job only after the previous job's drain and record writes.
-   * - ``top_blockpath``, ``top_blockpath_small``
-     - Written before the back end existed. They now accept the output
-       stage's codestream writes, but have not been rerun in full since.
+   * - ``top_blockpath`` (outside CI)
+     - Written before the back end existed. Its check of stray writes after
+       the last block record now leaves the output stage's codestream beats
+       out, which makes ``top_blockpath_small`` pass, but the full test has
+       not been rerun since.
    * - ``top_corners`` (outside CI)
      - Seed 1 fails on a frame whose codestream writes all get DECERR: it ends
        with AXI, but fj_rate had already fed its size back, so the channel's

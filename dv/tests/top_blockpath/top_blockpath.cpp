@@ -438,14 +438,21 @@ class Bench {
       return false;
     }
 
-    // the write responses of every job, then a quiet spell in which nothing more is written
+    // the write responses of every job, then a quiet spell in which only the output stage
+    // writes, because the frames' codestreams follow their last records
+    const auto block_path_beats = [&] {
+      size_t count = 0;
+      for (const WriteMonitor::Beat& beat : monitor_.beats())
+        if (beat.id >> 4 != kClientCodestream) ++count;
+      return count;
+    };
     sim_.run_until([&] { return memory_.idle() || sim_.cycle() >= limit; });
-    const size_t beats = monitor_.beats().size();
+    const size_t beats = block_path_beats();
     sim_.step(kQuietCycles);
     sim_.run_until([&] { return memory_.idle() || sim_.cycle() >= limit; });
     sim_.check(memory_.idle(), "memory traffic still outstanding after the records completed");
-    sim_.check(monitor_.beats().size() == beats, "%zu write beats after every record was complete and the port idle",
-               monitor_.beats().size() - beats);
+    sim_.check(block_path_beats() == beats, "%zu block-path write beats after every record was complete",
+               block_path_beats() - beats);
     return true;
   }
 
