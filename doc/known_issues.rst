@@ -57,13 +57,6 @@ Failing tests
        the last block record now leaves the output stage's codestream beats
        out, which makes ``top_blockpath_small`` pass, but the full test has
        not been rerun since.
-   * - ``top_corners`` (outside CI)
-     - Seed 1 fails on a frame whose codestream writes all get DECERR: it ends
-       with AXI, but fj_rate had already fed its size back, so the channel's
-       threshold takes an update that the specification forbids. It also
-       found CONFIG completions reporting offset 0 instead of the write
-       pointer, since fixed but not rerun at the top level. Every other case
-       of the seed passes.
 
 Targets and checks not met or not run
 -------------------------------------
@@ -138,8 +131,9 @@ Runs outside CI
        CI. CI runs ``top_short`` (a CONFIG frame, two exact frames with their
        ffmpeg round trips, a reset in mid-frame and accesses in the first
        cycle after it) and ``top_blockpath_small``. Of the long runs,
-       ``top_lossless`` seeds 1 and 3 and ``top_trim`` seed 1 passed, and
-       the other seeds have not been run.
+       ``top_lossless`` seeds 1 and 3, ``top_trim`` seed 1 and
+       ``top_corners`` seed 1 passed, and the other seeds have not been
+       run.
    * - measurement runs
      - Throughput and fairness tests run on one seed, in Verilator only.
 

@@ -57,9 +57,8 @@ missing feature, failing test and missed target.
 
 The top-level tests `top_short`, `top_lossless`, `top_corners` and
 `top_trim` program the block through its registers only and check every
-codestream against the model and ffmpeg. `top_corners` fails one case (a
-frame that ends with AXI still updates the channel's threshold), see the known
-issues.
+codestream against the model and ffmpeg. The long ones run outside CI, and
+not every seed of them has been run, see the known issues.
 
 ## Measured results
 
