@@ -28,6 +28,9 @@ KILLING = ("fail", "signal", "exit", "nopass")
 # MIN_TIMEOUT seconds, before it counts as a time-out
 TIMEOUT_FACTOR = 5
 MIN_TIMEOUT = 120
+# The short case runs a few thousand cycles, so its watchdog is set well below the
+# seeds' limits and a mutant that hangs it is caught by the watchdog, not the clock
+SHORT_CYCLES = 500000
 
 
 def listed(path):
@@ -136,6 +139,8 @@ def run_case(folder, test, case, jobs, timeout=None, prebuilt=None):
                f"{test}_SEEDS={seed}", f"RUN_ARGS={plusargs}"]
     if timeout:
         command.append(f"RUN_TIMEOUT={timeout}")
+    if plusargs == "+short=1":
+        command.append(f"{test}_CYCLES={SHORT_CYCLES}")
     if prebuilt:
         command += [f"HARNESS_BUILD={prebuilt / 'build/test/harness'}",
                     f"HARNESS_MODEL_BUILD={prebuilt / 'build/test/model'}"]
