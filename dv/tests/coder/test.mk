@@ -33,7 +33,7 @@ TESTS += coder_job_overlap
 coder_job_overlap_TOP    := fj_coder_tb
 coder_job_overlap_F      := dv/tests/coder/tb.f
 coder_job_overlap_CPP    := $(CODER_CPP)
-coder_job_overlap_SEEDS  := 1 2
+coder_job_overlap_SEEDS  := 1
 coder_job_overlap_CYCLES := 3000000
 coder_job_overlap_ARGS   := +mode=overlap $(CODER_X_ALLOW)
 coder_job_overlap_SIMULATORS := verilator

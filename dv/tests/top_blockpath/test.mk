@@ -16,7 +16,8 @@ top_blockpath_ARGS       := +frames=dv/tests/cases/frames
 top_blockpath_SIMULATORS := verilator
 top_blockpath_OUTSIDE_CI := 1
 
-# The first case alone (96x64, one component, 8 bits, five levels), in every simulator
+# The first case alone (96x64, one component, 8 bits, five levels). The whole block's
+# four-state run is top_short's, so this one runs in Verilator only.
 TESTS += top_blockpath_small
 top_blockpath_small_TOP    := fj_top
 top_blockpath_small_F      := dv/tests/top_blockpath/tb.f
@@ -25,3 +26,4 @@ top_blockpath_small_BUILD_AS := top_blockpath
 top_blockpath_small_SEEDS  := 3
 top_blockpath_small_CYCLES := 4000000
 top_blockpath_small_ARGS   := +frames=dv/tests/cases/frames +case=0
+top_blockpath_small_SIMULATORS := verilator
