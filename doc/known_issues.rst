@@ -52,11 +52,6 @@ Failing tests
        the last coefficient of the previous one, against a bound of 16. The
        fetch and scan pipeline restarts for every job, and fj_mq takes the
        next job only after the previous job's drain and record writes.
-   * - ``top_blockpath`` (outside CI)
-     - Written before the back end existed. Its check of stray writes after
-       the last block record now leaves the output stage's codestream beats
-       out, which makes ``top_blockpath_small`` pass, but the full test has
-       not been rerun since.
 
 Targets and checks not met or not run
 -------------------------------------
@@ -97,6 +92,11 @@ Targets and checks not met or not run
      - About 70 cycles of header building per 64x64 block and 11.2 to 12.8
        output bytes per cycle (``t2_unit`` throughput case). The header
        packer emits one byte per cycle.
+   * - CI run time
+     - One run of ``.ci/run`` from a clean clone took 39 minutes on an 8-core
+       machine loaded by other work, against the aim of about ten. It used 167
+       CPU minutes, so a two-core machine would take well over an hour; that
+       run has not been made.
    * - coverage
      - Not measured and not in CI.
    * - formal
@@ -131,9 +131,12 @@ Runs outside CI
        CI. CI runs ``top_short`` (a CONFIG frame, two exact frames with their
        ffmpeg round trips, a reset in mid-frame and accesses in the first
        cycle after it) and ``top_blockpath_small``. Of the long runs,
-       ``top_lossless`` seeds 1 and 3, ``top_trim`` seed 1 and
-       ``top_corners`` seed 1 passed, and the other seeds have not been
-       run.
+       ``top_lossless`` seeds 2, 4 and 5, ``top_trim`` seed 2,
+       ``top_corners`` seed 1 and ``top_blockpath`` seed 1 passed on the
+       design as it stands, and ``top_lossless`` seeds 1 and 3 and
+       ``top_trim`` seed 1 on an earlier build of the back end.
+       ``top_lossless`` seed 6, ``top_corners`` seed 2 and ``top_blockpath``
+       seed 2 have not been run to the end.
    * - measurement runs
      - Throughput and fairness tests run on one seed, in Verilator only.
 

@@ -138,8 +138,9 @@ Tests
        ring: every codestream byte for byte against the model, ffmpeg decodes
        it back to the input, no budget exceeded, no 0xFF in coded data followed
        by a byte above 0x8F, and every code-block in exactly one packet.
-       ``top_short`` runs one small frame with a reset in mid-traffic and
-       accesses in the first cycle after it. ``top_lossless`` runs every test
+       ``top_short`` runs a CONFIG frame and two small frames with a reset in
+       mid-traffic and accesses in the first cycle after it, and is the whole
+       block's four-state run. ``top_lossless`` runs every test
        frame at 8, 10 and 12 bits, ``top_corners`` the BUDGET, ring, AXI-error
        and back-to-back cases and ``top_trim`` budgets that trim passes.
    * - ``encoder_selftest``
