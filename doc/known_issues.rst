@@ -65,9 +65,9 @@ Targets and checks not met or not run
    * - throughput target (1.75 input samples per cycle, four channels, 9/7)
      - Not measured. The irreversible path is incomplete and the top-level
        tests run one channel. On lossless frames of one channel the block
-       reaches 0.563 input samples per cycle (``top_lossless`` seed 1, from
-       the first descriptor to the last completion), which says little about
-       the target's configuration.
+       reaches 0.43 to 0.55 input samples per cycle (``top_lossless`` seeds
+       2, 4 and 5, from the first descriptor to the last completion), which
+       says little about the target's configuration.
    * - rate and quality targets
      - Not measured, for the same reason. Trimming runs and matches the model
        at the unit level (``rate_unit``) and at the top level

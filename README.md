@@ -79,7 +79,7 @@ not every seed of them has been run, see the known issues.
 | Dispatch shares, weights 1:1:2:2:4:4:8:8, every 256-block window | worst 3.06% off (target 5%) | `make test TESTS=sched_fairness` |
 | Rate decision, three components, 400-cycle latency | 92 to 99 cycles per block | `make test TESTS=rate_unit` |
 | Output stage | 16.0 bytes per cycle | `make test TESTS=out_unit` |
-| Whole block, lossless frames on one channel, from first descriptor to last completion | 0.563 input samples per cycle | `make test-full TESTS=top_lossless` (seed 1) |
+| Whole block, lossless frames on one channel, from first descriptor to last completion | 0.43 to 0.55 input samples per cycle | `make test TESTS=top_lossless` (seeds 2, 4, 5) |
 
 The end-to-end throughput, rate, quality and fairness targets of the
 requirements need the irreversible path and several channels at the top
