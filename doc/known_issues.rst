@@ -132,11 +132,10 @@ Runs outside CI
        ffmpeg round trips, a reset in mid-frame and accesses in the first
        cycle after it) and ``top_blockpath_small``. Of the long runs,
        ``top_lossless`` seeds 2, 4, 5 and 6, ``top_trim`` seed 2,
-       ``top_corners`` seed 1 and ``top_blockpath`` seed 1 passed on the
-       design as it stands, and ``top_lossless`` seeds 1 and 3 and
+       ``top_corners`` seeds 1 and 2 and ``top_blockpath`` seed 1 passed on
+       the design as it stands, and ``top_lossless`` seeds 1 and 3 and
        ``top_trim`` seed 1 on an earlier build of the back end.
-       ``top_corners`` seed 2 and ``top_blockpath`` seed 2 have not been run
-       to the end.
+       ``top_blockpath`` seed 2 has not been run to the end.
    * - measurement runs
      - Throughput and fairness tests run on one seed, in Verilator only.
 

@@ -106,7 +106,9 @@ of the RTL and runs their catching tests.
 `.ci/run` prints the wall time of each step. One run from a clean clone on
 this 8-core machine, while other work loaded it (load about 10), took 39
 minutes: lint 1 minute, test 16, elab 4 seconds and mutants 22, with 167
-CPU minutes in all. A run on two cores has not been measured.
+CPU minutes in all. `make mutants` alone, rerun from a clean clone after a
+fix to its short-case watchdog, took 12.5 minutes. A run on two cores has not
+been measured.
 
 Outside CI, `make test-full` runs the long whole-block tests, `make test-long`
 the four-state cases at full length and from a random start, `make formal` the
