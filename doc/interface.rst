@@ -539,6 +539,26 @@ In reversible mode the quantizer passes the integer coefficient through. A
 magnitude beyond 16 bits is clipped to 65535 with its sign kept and raises
 ``CLIP``. Zero is always stored with sign 0.
 
+In irreversible mode the quantizer divides each coefficient by its subband's
+step size, rounding the magnitude down, which is the standard's dead-zone
+quantizer. Subband b is numbered as in QCD: 0 for the LL band and
+``3 (r - 1) + 1``, ``+ 2`` and ``+ 3`` for the HL, LH and HH bands of
+resolution r. Its step field ``STEPb`` gives the exponent e (bits 15:11) and
+the mantissa u (bits 10:0), so that the step is
+``2^(B + g - e) (1 + u / 2048)`` for B-bit samples, with the band gain g 0 for
+LL, 1 for HL and LH and 2 for HH. For a coefficient word y (18 bits with
+14 - B fractional bits) the magnitude is
+
+``q = (|y| * r) >> (38 + g - e)``, with ``r = floor(2^35 / (2048 + u))``
+
+where r is the subband's reciprocal, from 8390656 to 16777216, and the shift
+is from 7 to 40. No divide is needed per coefficient: r is formed once per
+subband when the quantizer loads a frame's steps, by shift and subtract. With
+``Mb = GUARD + e - 1`` and M the smaller of Mb and 16 (zero when Mb is
+negative), a magnitude of ``2^M`` or more is clipped to ``2^M - 1`` with its
+sign kept and raises ``CLIP``. The sign is that of y, and zero is stored with
+sign 0.
+
 Block coding
 ------------
 
@@ -571,8 +591,8 @@ plane and the pass type, so the jobs give the same bytes as one job.
 Codestream
 ----------
 
-Each frame becomes one codestream: SOC, SIZ, COD, QCD, then one tile-part per
-tile (SOT, SOD and the tile's packets), then EOC. There is no ROI, no COM, no
+Each frame becomes one codestream: SOC, SIZ, COD, QCD, then the tile-parts of
+every tile (SOT, SOD and their packets), then EOC. There is no ROI, no COM, no
 packed packet headers, and no SOP or EPH marker.
 
 .. list-table::
@@ -609,12 +629,21 @@ packed packet headers, and no SOP or EPH marker.
        ``CFG_QSTEP7``, exponent in bits 15:11, mantissa in bits 10:0)
    * - SOT
      - Lsot 10, Isot the tile index, Psot the tile-part length (12 bytes of
-       SOT, 2 of SOD and the tile's packets), TPsot 0, TNsot 1
+       SOT, 2 of SOD and the tile-part's packets), TPsot the index of the
+       tile-part in its tile from 0, TNsot the tile's number of tile-parts
 
 Marker segments carry exactly the fields the standard defines for them, in
 its byte order, and nothing optional beyond what the table names. Tiles are
-numbered in raster order of the tile grid and written in that order, each as
-one tile-part.
+numbered in raster order of the tile grid and written in that order, every
+tile-part of a tile before the next tile.
+
+With ``TILE_PARTS`` clear each tile is one tile-part (TPsot 0, TNsot 1). With
+it set, a new tile-part starts wherever the first index of the progression
+order steps: at each layer in LRCP, at each resolution in RLCP and RPCL and
+at each component in CPRL. A value of that index that has no packet in the
+tile (a resolution that is empty in every component) has no tile-part. PCRL
+keeps one tile-part per tile, because its first index, the precinct position,
+would give too many.
 
 Packets follow the standard's Annex B.10. The codestream has one packet per
 layer, resolution, component and precinct, in the configured progression
@@ -676,7 +705,7 @@ tag trees of the block's precinct band, which is 1 + ceil(log2 m) for a band
 whose block grid in the precinct is m blocks on its longer side.
 
 1. The allotment is ``A = 7 (B - F) - E`` units. F is the fixed cost in
-   bytes: SOC, SIZ, COD and QCD as written, EOC, SOT and SOD for each tile,
+   bytes: SOC, SIZ, COD and QCD as written, EOC, SOT and SOD for each tile-part,
    and one byte for each packet, which is n times the number of precincts of
    every tile, component and resolution with a non-empty rectangle, empty
    precincts included. E is the sum over every block of the frame of its
@@ -692,9 +721,10 @@ whose block grid in the precinct is m blocks on its longer side.
    exactly. The latest of equal slopes therefore wins. The next group starts
    at the end of this one, until P(N) is reached. A group's cost
    is the sum of its passes' costs in the table below. Its slope is
-   ``L(g) - L(max(1, s))`` in the log2 domain of Pass selection, for its gain
-   g (the difference of D over the group) and its length s (the difference of
-   R), and it is -32768 when g is below 1. A group after the first of its
+   ``L(g) - L(max(1, s)) + W`` in the log2 domain of Pass selection, for its
+   gain g (the difference of D over the group), its length s (the difference
+   of R) and the weight W of the block's subband (Subband weights), held
+   within -32767 to 32767, and it is -32768 when g is below 1. A group after the first of its
    block takes the smaller of that value and the previous group's slope.
    L rounds each side, and without this a later group could land a few steps
    above an earlier one. The bin is
@@ -727,7 +757,7 @@ whose block grid in the precinct is m blocks on its longer side.
    * - QCD
      - 5 + (1 + 3 NL) bytes reversible, 5 + 2 (1 + 3 NL) irreversible
    * - SOT and SOD
-     - 14 bytes per tile
+     - 14 bytes per tile-part
    * - packet
      - 1 byte per packet
    * - empty block
@@ -795,8 +825,8 @@ Slopes are compared in a log2 domain with 8 fractional bits. For an integer
 x of at least 1, ``L(x) = 256 e + T[m]``, where e is the position of the top set
 bit of x, m the five bits below it (zero where x has fewer bits), and
 ``T[m] = round(256 log2(1 + m / 32))``. The slope of plane p is
-``L(d[p]) - L(bits[p]) + 512 p + W``, where W is the subband's weight (zero
-for every subband in this version, which has no irreversible path yet), ``bits[p]`` below 1 counts as 1, and a ``d[p]`` below 1
+``L(d[p]) - L(bits[p]) + 512 p + W``, where W is the subband's weight (see
+Subband weights), ``bits[p]`` below 1 counts as 1, and a ``d[p]`` below 1
 gives the lowest slope, -32768. The threshold of the last of n layers is the
 frame's threshold, and layer l < n - 1 adds ``16 * CFG_LAYER_OFFSET.Ll``. Layer
 l takes the planes from the top down while their slope is at least its
@@ -816,6 +846,30 @@ on with a job saturates at 65535. A plane starts a
 new job when adding it would take the current job above ``CFG_SCHED.JOB_CAP``
 and the current job already has a plane. A cap of zero gives one job. A block
 with no magnitude plane has one job of no planes.
+
+Subband weights
+~~~~~~~~~~~~~~~
+
+A plane's ``d[p]`` and a group's gain count squared error in quantized
+magnitudes. To compare slopes across subbands in terms of squared error in
+the image, the irreversible path adds the weight
+
+``W = G + 512 (g - e) + 2 T[u >> 6]``
+
+to each slope, in the same log2 domain. The last two terms are the log2 of
+the squared step of the irreversible quantizer (Sample transforms), without
+the sample depth, which
+is the same for every subband of a frame, and T is the table of Pass
+selection. G is ``round(256 log2 E)``, where E is the energy of the subband's
+synthesis basis: the sum of the squares of the samples that the standard's
+inverse 9/7 transform makes from a single coefficient of value 1 in the
+middle of the subband of a large tile. It depends on the band and on the
+subband's level (level 1 is the finest, resolution r is level
+``LEVELS + 1 - r``), and for the LL band on the level count:
+
+.. (the table of G is given here)
+
+The reversible path uses W = 0 for every subband.
 
 Scheduling
 ----------

@@ -78,6 +78,7 @@ CHANNEL_REGS = [
         ("FILTER", 12, 1, "0 reversible 5/3, 1 irreversible 9/7"),
         ("LEVELS", 16, 3, "Decomposition levels, 0 to 5"),
         ("BLOCK32", 20, 1, "0 64x64 code-blocks, 1 32x32 code-blocks"),
+        ("TILE_PARTS", 22, 1, "0 one tile-part per tile, 1 a tile-part at each step of the progression's first index (layer, resolution or component), except PCRL"),
         ("LAYERS_M1", 24, 2, "Quality layers minus one"),
         ("ORDER", 28, 3, "0 LRCP, 1 RLCP, 2 RPCL, 3 PCRL, 4 CPRL"),
     ]),

@@ -379,13 +379,15 @@ package fj_pkg;
     logic                   tile_last;
   } block_keep_t;
 
-  // Codestream pieces, t2 to out
+  // Codestream pieces, t2 to out. TILE_START carries the tile's tile-part
+  // count in data byte 0, and PART_START opens every later tile-part.
   typedef enum logic [2:0] {
     CHUNK_FRAME_START = 3'd0,
     CHUNK_TILE_START  = 3'd1,
     CHUNK_DATA        = 3'd2,
     CHUNK_TILE_END    = 3'd3,
-    CHUNK_FRAME_END   = 3'd4
+    CHUNK_FRAME_END   = 3'd4,
+    CHUNK_PART_START  = 3'd5
   } chunk_kind_e;
 
   localparam int unsigned ChunkCountW = $clog2(BeatBytes) + 1;

@@ -95,6 +95,8 @@ package fj_regs_pkg;
   localparam int unsigned RegCfgFormatLevelsWidth = 3;
   localparam int unsigned RegCfgFormatBlock32Lsb = 20;
   localparam int unsigned RegCfgFormatBlock32Width = 1;
+  localparam int unsigned RegCfgFormatTilePartsLsb = 22;
+  localparam int unsigned RegCfgFormatTilePartsWidth = 1;
   localparam int unsigned RegCfgFormatLayersM1Lsb = 24;
   localparam int unsigned RegCfgFormatLayersM1Width = 2;
   localparam int unsigned RegCfgFormatOrderLsb = 28;
