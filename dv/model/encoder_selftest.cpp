@@ -3,6 +3,7 @@
 
 #include <algorithm>
 #include <chrono>
+#include <cmath>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
@@ -13,24 +14,22 @@
 #include <vector>
 
 #include "../gen/ffdecode.h"
+#include "fj_model_dwt.h"
 #include "fj_model_encoder.h"
 #include "fj_model_frame.h"
+#include "fj_model_ingest.h"
+#include "fj_model_rate.h"
+#include "fj_model_rdest.h"
+#include "fj_model_spill.h"
+#include "fj_selftest.h"
 
 using namespace fj::model;
 
 namespace {
 
-int failures = 0;
-int checks = 0;
-std::string first_failure;
+using selftest::check;
 
-void check(bool condition, const std::string& what) {
-  ++checks;
-  if (condition) return;
-  ++failures;
-  if (first_failure.empty()) first_failure = what;
-  if (failures <= 30) std::printf("ERROR: %s\n", what.c_str());
-}
+int frames_went_on = 0;  // frames whose cut-bin visit kept a group after a skipped one
 
 struct Case {
   std::string frame;
@@ -38,9 +37,14 @@ struct Case {
   std::string label;
 };
 
-// Walks the markers of a codestream on its own and returns each tile's packet bytes
-bool split_codestream(const std::vector<uint8_t>& stream, std::vector<std::pair<size_t, size_t>>* tiles,
-                      std::string* error) {
+// Walks the markers of a codestream on its own and returns each tile's packet bytes, its
+// tile-parts joined, and the tile-part count of each tile
+struct SplitTile {
+  std::vector<uint8_t> packets;
+  int parts = 0;
+};
+
+bool split_codestream(const std::vector<uint8_t>& stream, std::vector<SplitTile>* tiles, std::string* error) {
   auto u16 = [&](size_t at) { return static_cast<unsigned>(stream[at] << 8 | stream[at + 1]); };
   auto u32 = [&](size_t at) { return static_cast<uint32_t>(u16(at) << 16 | u16(at + 2)); };
   if (stream.size() < 4 || u16(0) != 0xff4f) {
@@ -56,11 +60,28 @@ bool split_codestream(const std::vector<uint8_t>& stream, std::vector<std::pair<
     }
     at += 2 + u16(at + 2);
   }
-  int tile = 0;
-  while (at + 2 <= stream.size() && u16(at) == 0xff90) {
-    if (u16(at + 2) != 10 || u16(at + 4) != static_cast<unsigned>(tile) || stream[at + 10] != 0 ||
-        stream[at + 11] != 1) {
-      *error = "SOT of tile " + std::to_string(tile) + " malformed";
+  int tile = -1;
+  int part = 0;
+  int parts = 0;
+  while (at + 14 <= stream.size() && u16(at) == 0xff90) {
+    const int index = static_cast<int>(u16(at + 4));
+    if (index != tile) {
+      if (tile >= 0 && part != parts) {
+        *error = "tile " + std::to_string(tile) + " ends after " + std::to_string(part) + " of " +
+                 std::to_string(parts) + " tile-parts";
+        return false;
+      }
+      tile = index;
+      part = 0;
+      parts = stream[at + 11];
+      tiles->resize(static_cast<size_t>(tile) + 1);
+      if (index + 1 != static_cast<int>(tiles->size())) {
+        *error = "tile " + std::to_string(index) + " out of order";
+        return false;
+      }
+    }
+    if (u16(at + 2) != 10 || stream[at + 10] != part || stream[at + 11] != parts || parts == 0) {
+      *error = "SOT of tile " + std::to_string(tile) + " part " + std::to_string(part) + " malformed";
       return false;
     }
     const uint32_t psot = u32(at + 6);
@@ -68,15 +89,62 @@ bool split_codestream(const std::vector<uint8_t>& stream, std::vector<std::pair<
       *error = "SOD or Psot of tile " + std::to_string(tile) + " malformed";
       return false;
     }
-    tiles->emplace_back(at + 14, psot - 14);
+    SplitTile& split = (*tiles)[static_cast<size_t>(tile)];
+    split.packets.insert(split.packets.end(), stream.begin() + static_cast<long>(at + 14),
+                         stream.begin() + static_cast<long>(at + psot));
+    split.parts = ++part;
     at += psot;
-    ++tile;
+  }
+  if (tile >= 0 && part != parts) {
+    *error = "last tile ends early";
+    return false;
   }
   if (at + 2 != stream.size() || u16(at) != 0xffd9) {
     *error = "no EOC at the end";
     return false;
   }
   return true;
+}
+
+// The visit of step 3 checked from its outcome: the cut bin is where the bins from the top
+// first cost more than A, groups above it are kept and groups below it are not, and the
+// group where each block stops, if it is in the cut bin, did not fit in what was left.
+// Returns true when a cut-bin group was kept after an earlier one had been skipped.
+bool check_visit(const std::vector<RateGroup>& groups, const std::vector<int>& pass_counts, const RateResult& result,
+                 const std::string& where) {
+  if (!result.trimmed) {
+    check(result.full_cost <= result.allotment, where + ": untrimmed above the allotment");
+    check(result.kept == pass_counts, where + ": untrimmed, but a block loses passes");
+    return false;
+  }
+
+  int64_t above = 0;
+  int64_t from_cut = 0;
+  for (const RateGroup& group : groups) {
+    const int bin = slope_bin(group.slope);
+    if (bin > result.cut_bin) above += group.cost;
+    if (bin >= result.cut_bin) from_cut += group.cost;
+  }
+  check(result.cut && above <= result.allotment && from_cut > result.allotment,
+        where + ": cut bin " + std::to_string(result.cut_bin) + " is not where the bins first exceed A");
+
+  bool skipped = false;
+  bool went_on = false;
+  for (const RateGroup& group : groups) {
+    const int bin = slope_bin(group.slope);
+    const int kept = result.kept.at(static_cast<size_t>(group.block));
+    const std::string which = where + ": block " + std::to_string(group.block) + " group at pass " +
+                              std::to_string(group.first_pass);
+    if (bin > result.cut_bin) check(group.end_pass <= kept, which + " above the cut bin is not kept");
+    if (bin < result.cut_bin) check(group.first_pass >= kept, which + " below the cut bin is kept");
+    if (bin != result.cut_bin) continue;
+    if (group.first_pass == kept) {
+      check(result.used + group.cost > result.allotment, which + " fits in what is left but was skipped");
+      skipped = true;
+    }
+    if (group.end_pass <= kept) went_on = went_on || skipped;
+  }
+  return went_on;
 }
 
 void check_invariants(const Case& test, const EncodedFrame& encoded) {
@@ -91,6 +159,12 @@ void check_invariants(const Case& test, const EncodedFrame& encoded) {
             kUnitsPerByte * encoded.fixed_bytes + encoded.rate.empty_units + encoded.rate.used,
         label + ": codestream longer than the rate control's bound");
 
+  // the cut-bin visit, on the frame's own groups
+  std::vector<int> pass_counts;
+  for (const EncodedTile& tile : encoded.tiles)
+    for (const EncodedBlock& block : tile.blocks) pass_counts.push_back(static_cast<int>(block.coded.passes.size()));
+  frames_went_on += check_visit(encoded.rate.groups, pass_counts, encoded.rate, label);
+
   // no 0xFF inside a pass followed by a byte above 0x8F, and no pass ends in 0xFF
   for (const EncodedTile& tile : encoded.tiles) {
     for (const EncodedBlock& block : tile.blocks) {
@@ -103,19 +177,23 @@ void check_invariants(const Case& test, const EncodedFrame& encoded) {
     }
   }
 
-  // every block in exactly one packet, parsed back from the codestream on its own
-  std::vector<std::pair<size_t, size_t>> tiles;
+  // every block in one packet per layer that adds passes, parsed back from the codestream on its own
+  std::vector<SplitTile> tiles;
   std::string error;
   if (!split_codestream(encoded.codestream, &tiles, &error)) {
     check(false, label + ": codestream structure: " + error);
     return;
   }
-  check(tiles.size() == encoded.tiles.size(), label + ": tile-part count");
+  check(tiles.size() == encoded.tiles.size(), label + ": tile count");
+  const int layers = encoded.params.layers;
   for (size_t t = 0; t < tiles.size() && t < encoded.tiles.size(); ++t) {
     const EncodedTile& tile = encoded.tiles[t];
+    check(tiles[t].parts == tile.tile_parts, label + ": tile " + std::to_string(t) + " has " +
+                                                 std::to_string(tiles[t].parts) + " tile-parts, expected " +
+                                                 std::to_string(tile.tile_parts));
     std::vector<ParsedBlock> parsed;
-    if (!decode_tile_packets(tile.layout, encoded.codestream.data() + tiles[t].first, tiles[t].second,
-                             encoded.params.layers, encoded.params.order, &parsed, &error)) {
+    if (!decode_tile_packets(tile.layout, tiles[t].packets.data(), tiles[t].packets.size(), layers,
+                             encoded.params.order, &parsed, &error)) {
       check(false, label + ": tile " + std::to_string(t) + " packets: " + error);
       continue;
     }
@@ -123,14 +201,20 @@ void check_invariants(const Case& test, const EncodedFrame& encoded) {
       const EncodedBlock& block = tile.blocks[b];
       const ParsedBlock& seen = parsed[b];
       const std::string where = label + ": tile " + std::to_string(t) + " block " + std::to_string(b);
-      if (block.kept == 0) {
+      const int sent = block.layer_passes[static_cast<size_t>(layers - 1)];
+      check(sent == block.kept, where + " sends " + std::to_string(sent) + " passes after the last layer, keeps " +
+                                    std::to_string(block.kept));
+      if (sent == 0) {
         check(seen.packets.empty(), where + " has no pass but appears in a packet");
         continue;
       }
-      // with every pass in the first layer, a block lands in exactly one packet
-      check(seen.packets.size() == 1, where + " lands in " + std::to_string(seen.packets.size()) + " packets");
+      size_t steps = 0;
+      for (int l = 0; l < layers; ++l)
+        steps += block.layer_passes[static_cast<size_t>(l)] > (l ? block.layer_passes[static_cast<size_t>(l - 1)] : 0);
+      check(seen.packets.size() == steps, where + " lands in " + std::to_string(seen.packets.size()) +
+                                              " packets, expected " + std::to_string(steps));
       check(seen.zero_planes == block.zero_planes, where + " zero bit planes");
-      check(static_cast<int>(seen.passes.size()) == block.kept, where + " pass count");
+      check(static_cast<int>(seen.passes.size()) == sent, where + " pass count");
       for (size_t k = 0; k < seen.passes.size() && k < block.coded.passes.size(); ++k)
         check(seen.passes[k] == block.coded.passes[k].bytes, where + " pass " + std::to_string(k) + " bytes");
     }
@@ -176,18 +260,142 @@ std::vector<Plane> frame_planes(const Frame& frame, const ImageGeometry& image) 
   return planes;
 }
 
+// Steps near 2^(B - 8) / sqrt(E) of each subband, times 2^coarseness
+void set_irreversible_steps(EncoderConfig& config, int coarseness, std::mt19937_64& rng) {
+  const int levels = static_cast<int>(config.levels());
+  std::array<uint16_t, 16> steps{};
+  std::uniform_int_distribution<int> mantissa(0, 2047);
+  for (int b = 0; b < 1 + 3 * levels; ++b) {
+    const int resolution = b == 0 ? 0 : 1 + (b - 1) / 3;
+    const int band = b == 0 ? 0 : 1 + (b - 1) % 3;
+    const int gain = band == 0 ? 0 : band == 3 ? 2 : 1;
+    const int energy = static_cast<int>(std::lround(subband_energy_log2(levels, resolution, band) / 512.0));
+    const int exponent = std::clamp(8 + gain + energy - coarseness, 0, 31);
+    steps[static_cast<size_t>(b)] = static_cast<uint16_t>(exponent << 11 | mantissa(rng));
+  }
+  config.set_irreversible(steps);
+}
+
+// True when every block sends every pass of every plane, so each coefficient is decoded
+// down to plane 0
+bool sends_everything(const EncodedFrame& encoded) {
+  const size_t last = static_cast<size_t>(encoded.params.layers - 1);
+  for (const EncodedTile& tile : encoded.tiles) {
+    for (const EncodedBlock& block : tile.blocks) {
+      const int all = block.planes == 0 ? 0 : 3 * block.planes - 2;
+      if (block.layer_passes[last] != all) return false;
+    }
+  }
+  return true;
+}
+
+// The model's own reconstruction of a 9/7 frame that sends everything: (|q| + 1/2) steps,
+// the double-precision inverse 9/7 and the real inverse ICT
+std::vector<Plane> reconstruct(const EncodedFrame& encoded, const EncoderConfig& config) {
+  const ImageGeometry& image = encoded.params.image;
+  const int levels = encoded.params.levels;
+  const int bits = static_cast<int>(config.depth());
+  std::vector<Plane> planes;
+  for (size_t c = 0; c < image.components.size(); ++c) {
+    const Rect area = image.component_area(static_cast<int>(c));
+    Plane plane;
+    plane.width = area.width();
+    plane.height = area.height();
+    plane.bits = bits;
+    plane.samples.assign(static_cast<size_t>(area.area()), 0);
+    planes.push_back(plane);
+  }
+  CodingParams coding;
+  coding.levels = levels;
+  coding.block_log2 = encoded.params.block_log2;
+
+  for (const EncodedTile& tile : encoded.tiles) {
+    const TileGeometry geometry = tile_geometry(image, coding, tile.index);
+    std::vector<RealArray> samples;
+    for (const TileComponent& component : geometry.components) {
+      const RealArray zero{component.area, std::vector<double>(static_cast<size_t>(component.area.area()), 0.0)};
+      std::vector<RealSubband> subbands = forward_97_real(zero, levels);
+      for (const EncodedBlock& block : tile.blocks) {
+        if (block.layout.component != component.component) continue;
+        const int resolution = block.layout.resolution;
+        const int band = static_cast<int>(block.layout.band);
+        RealSubband& subband = subbands[resolution == 0 ? 0 : static_cast<size_t>(1 + 3 * (resolution - 1) + band - 1)];
+        const uint16_t step = config.step(quantizer_subband(resolution, block.layout.band));
+        const double delta = std::ldexp(1.0 + (step & 0x7ff) / 2048.0, bits + quantizer_gain(block.layout.band) - (step >> 11));
+        size_t k = 0;
+        for (int64_t y = block.layout.area.y0; y < block.layout.area.y1; ++y) {
+          for (int64_t x = block.layout.area.x0; x < block.layout.area.x1; ++x, ++k) {
+            const int32_t q = block.coefficients[k];
+            const double value = q == 0 ? 0.0 : (std::abs(q) + 0.5) * delta * (q < 0 ? -1.0 : 1.0);
+            subband.values[static_cast<size_t>((y - subband.area.y0) * subband.area.width() + (x - subband.area.x0))] = value;
+          }
+        }
+      }
+      samples.push_back(inverse_97_real(subbands, component.area, levels));
+    }
+    if (config.mct() == 2) {
+      for (size_t i = 0; i < samples[0].values.size(); ++i) {
+        const RealPixel rgb = inverse_ict(RealPixel{samples[0].values[i], samples[1].values[i], samples[2].values[i]});
+        samples[0].values[i] = rgb.c0;
+        samples[1].values[i] = rgb.c1;
+        samples[2].values[i] = rgb.c2;
+      }
+    }
+    const double offset = std::ldexp(1.0, bits - 1);
+    const double top = std::ldexp(1.0, bits) - 1;
+    for (size_t c = 0; c < samples.size(); ++c) {
+      const Rect& area = samples[c].area;
+      const Rect image_area = image.component_area(static_cast<int>(c));
+      for (int64_t y = area.y0; y < area.y1; ++y) {
+        for (int64_t x = area.x0; x < area.x1; ++x) {
+          const double value = samples[c].values[static_cast<size_t>((y - area.y0) * area.width() + (x - area.x0))];
+          const double sample = std::clamp(std::round(value + offset), 0.0, top);
+          planes[c].samples[static_cast<size_t>((y - image_area.y0) * planes[c].width + (x - image_area.x0))] =
+              static_cast<uint16_t>(sample);
+        }
+      }
+    }
+  }
+  return planes;
+}
+
+struct Difference {
+  double psnr = 0.0;
+  int largest = 0;
+};
+
+Difference compare_planes(const std::vector<Plane>& a, const std::vector<Plane>& b, int bits) {
+  double squares = 0.0;
+  int64_t count = 0;
+  Difference result;
+  for (size_t c = 0; c < a.size() && c < b.size(); ++c) {
+    for (size_t i = 0; i < a[c].samples.size() && i < b[c].samples.size(); ++i) {
+      const int difference = static_cast<int>(a[c].samples[i]) - static_cast<int>(b[c].samples[i]);
+      squares += static_cast<double>(difference) * difference;
+      result.largest = std::max(result.largest, std::abs(difference));
+      ++count;
+    }
+  }
+  const double peak = std::ldexp(1.0, bits) - 1;
+  const double mse = count ? squares / static_cast<double>(count) : 0.0;
+  result.psnr = mse > 0 ? 10.0 * std::log10(peak * peak / mse) : 200.0;
+  return result;
+}
+
 std::string describe(const Case& test) {
   const EncoderConfig& config = test.config;
   const ImageGeometry image = config_geometry(config);
   char text[320];
   std::snprintf(text, sizeof(text),
-                "%s fmt=%u mct=%u L=%u cb=%d tile=%lldx%lld org=(%lld,%lld) torg=(%lld,%lld) order=%u layers=%u "
-                "prec=%08x/%04x budget=%u",
-                test.frame.c_str(), config.format(), config.mct(), config.levels(), config.block32() ? 32 : 64,
+                "%s fmt=%u mct=%u filter=%u L=%u cb=%d tile=%lldx%lld org=(%lld,%lld) torg=(%lld,%lld) order=%u "
+                "layers=%u tp=%u prec=%08x/%04x budget=%u",
+                test.frame.c_str(), config.format(), config.mct(), config.filter(), config.levels(),
+                config.block32() ? 32 : 64,
                 static_cast<long long>(image.xtsiz), static_cast<long long>(image.ytsiz),
                 static_cast<long long>(image.xosiz), static_cast<long long>(image.yosiz),
                 static_cast<long long>(image.xtosiz), static_cast<long long>(image.ytosiz), config.order(),
-                config.layers(), config.at(FJ_CFG_PRECINCT0), config.at(FJ_CFG_PRECINCT1), config.budget());
+                config.layers(), config.tile_parts(), config.at(FJ_CFG_PRECINCT0), config.at(FJ_CFG_PRECINCT1),
+                config.budget());
   return text;
 }
 
@@ -198,6 +406,8 @@ struct Runner {
   int decoded = 0;
   int budget_cases = 0;
   int trimmed = 0;
+  int lossy_compared = 0;
+  double worst_gap = 0.0;
 
   const Frame& frame(const std::string& name) {
     auto found = frames.find(name);
@@ -289,11 +499,253 @@ struct Runner {
       }
     }
   }
+
+  // 9/7 frame with every pass sent: ffmpeg's decode against the model's reconstruction
+  void lossy(Case test) {
+    test.label = describe(test) + " threshold=-32768";
+    const Frame& source = frame(test.frame);
+    const ImageGeometry image = config_geometry(test.config);
+    const std::vector<Plane> planes = frame_planes(source, image);
+    EncodedFrame encoded;
+    try {
+      encoded = encode_frame(planes, test.config, -32768);
+    } catch (const std::exception& error) {
+      check(false, test.label + ": model threw: " + error.what());
+      return;
+    }
+    if (encoded.status != FrameStatus::kOk) {
+      check(false, test.label + ": status " + std::to_string(static_cast<int>(encoded.status)) + " " + encoded.reason);
+      return;
+    }
+    check(!encoded.rate.trimmed, test.label + ": passes trimmed under a budget that holds every pass");
+    check(sends_everything(encoded), test.label + ": the lowest threshold leaves a plane unsent");
+    check_invariants(test, encoded);
+
+    std::vector<Plane> decoded_planes;
+    std::string error;
+    if (!ffmpeg_decode(encoded.codestream, image, scratch, &decoded_planes, &error)) {
+      check(false, test.label + ": " + error);
+      return;
+    }
+    ++decoded;
+    const int bits = static_cast<int>(test.config.depth());
+    const std::vector<Plane> model = reconstruct(encoded, test.config);
+    const Difference ffmpeg_error = compare_planes(planes, decoded_planes, bits);
+    const Difference model_error = compare_planes(planes, model, bits);
+    const Difference between = compare_planes(model, decoded_planes, bits);
+    const double gap = std::fabs(ffmpeg_error.psnr - model_error.psnr);
+    worst_gap = std::max(worst_gap, gap);
+    ++lossy_compared;
+    char text[160];
+    std::snprintf(text, sizeof text, ": PSNR %.3f dB from ffmpeg, %.3f dB from the model, largest difference %d",
+                  ffmpeg_error.psnr, model_error.psnr, between.largest);
+    check(gap <= 0.1, test.label + text);
+    check(model_error.psnr >= 30.0, test.label + text + ", below 30 dB");
+  }
+
+  // 9/7 frame at a random threshold and budget, with layers, orders, precincts and tile-parts
+  void lossy_trimmed(Case test, int16_t threshold, double ratio) {
+    const Frame& source = frame(test.frame);
+    const ImageGeometry image = config_geometry(test.config);
+    const std::vector<Plane> planes = frame_planes(source, image);
+    int64_t bytes = 0;
+    for (const Plane& plane : planes) bytes += 2 * static_cast<int64_t>(plane.samples.size());
+    test.config.set_budget(static_cast<uint32_t>(std::max<int64_t>(300, static_cast<int64_t>(bytes / ratio))));
+    test.label = describe(test) + " threshold=" + std::to_string(threshold);
+    EncodedFrame encoded;
+    try {
+      encoded = encode_frame(planes, test.config, threshold);
+    } catch (const std::exception& error) {
+      check(false, test.label + ": model threw: " + error.what());
+      return;
+    }
+    ++budget_cases;
+    if (encoded.status == FrameStatus::kBudget) {
+      check(kUnitsPerByte * (static_cast<int64_t>(test.config.budget()) - encoded.fixed_bytes) -
+                    encoded.rate.empty_units < 0,
+            test.label + ": BUDGET with a positive allotment");
+      return;
+    }
+    if (encoded.status != FrameStatus::kOk) {
+      check(false, test.label + ": status " + encoded.reason);
+      return;
+    }
+    if (encoded.rate.trimmed) ++trimmed;
+    check_invariants(test, encoded);
+    std::vector<Plane> decoded_planes;
+    std::string error;
+    check(ffmpeg_decode(encoded.codestream, image, scratch, &decoded_planes, &error),
+          test.label + ": ffmpeg: " + error);
+    ++decoded;
+  }
 };
+
+// A large cut-bin group of an early block is skipped and the visit goes on: a later block's
+// small group still fits, while the small group after a skipped one in its own block does
+// not enter, because the block's kept count must stay a prefix.
+void rate_skip_case() {
+  // every group at the same slope bin: length l and gain 640 l or 639 l, l a power of two
+  auto pass = [](uint32_t length, int64_t per_byte) { return RatePass{length, per_byte * length, 0}; };
+  std::vector<RateBlock> blocks(4);
+  blocks[0].passes = {pass(1024, 640)};
+  blocks[1].passes = {pass(64, 640)};
+  blocks[2].passes = {pass(1024, 640), pass(64, 639)};
+  blocks[3].passes = {pass(64, 640)};
+  for (RateBlock& block : blocks) block.tree_levels = 1;
+  blocks[0].first_of_precinct = true;
+
+  const int layers = 1;
+  std::vector<std::vector<RateGroup>> groups;
+  int64_t empty = 0;
+  for (size_t b = 0; b < blocks.size(); ++b) {
+    groups.push_back(hull_groups(blocks[b], layers, static_cast<int64_t>(b)));
+    empty += empty_block_units(blocks[b], layers);
+  }
+  bool one_bin = groups[2].size() == 2;
+  const int bin = slope_bin(groups[0][0].slope);
+  for (const auto& block_groups : groups)
+    for (const RateGroup& group : block_groups) one_bin = one_bin && slope_bin(group.slope) == bin;
+  check(one_bin, "rate skip case: the groups do not share one slope bin");
+  if (!one_bin) return;
+
+  // room for blocks 1 and 3 and block 2's small group, but for none of the large groups
+  const int64_t small = groups[1][0].cost + groups[3][0].cost;
+  const int64_t target = small + groups[2][1].cost;
+  const int64_t budget = (target + empty + kUnitsPerByte - 1) / kUnitsPerByte;
+  const RateResult result = allot_frame(blocks, budget, 0, layers);
+  check(result.allotment >= target && result.allotment < groups[0][0].cost && result.allotment < groups[2][0].cost,
+        "rate skip case: allotment " + std::to_string(result.allotment) + " does not separate the groups");
+  check(result.trimmed && result.kept == std::vector<int>({0, 1, 0, 1}),
+        "rate skip case: kept " + std::to_string(result.kept[0]) + " " + std::to_string(result.kept[1]) + " " +
+            std::to_string(result.kept[2]) + " " + std::to_string(result.kept[3]) + ", expected 0 1 0 1");
+  check(result.used == small && result.used <= result.allotment,
+        "rate skip case: U " + std::to_string(result.used) + ", expected " + std::to_string(small));
+  std::vector<RateGroup> all;
+  for (const auto& block_groups : groups) all.insert(all.end(), block_groups.begin(), block_groups.end());
+  check(check_visit(all, {1, 1, 2, 1}, result, "rate skip case"), "rate skip case: the visit did not go on");
+}
+
+// Pass selection of a block whose middle plane has d[p] below 1: a layer takes the planes
+// down to the lowest one that reaches its threshold, across the plane of lowest slope
+void selection_case() {
+  // one magnitude of 12 among three zeros: plane 3 becomes significant, plane 2 refines with
+  // bit set and f = 0 (d = -16), planes 1 and 0 refine with bit clear (d = 48)
+  const std::vector<uint32_t> magnitudes = {12, 0, 0, 0};
+  RdestBlock block;
+  block.band = kBandHL;
+  block.resolution = 1;
+  block.width = 2;
+  block.height = 2;
+  block.num_planes = rdest_num_planes(magnitudes);
+  block.stats = rdest_statistics(magnitudes);
+  const int64_t d[4] = {48, 48, -16, 144};
+  const uint64_t bits[4] = {28, 28, 28, 68};
+  bool statistics = block.num_planes == 4;
+  for (size_t p = 0; p < 4; ++p) statistics = statistics && block.stats.d[p] == d[p] && block.stats.bits[p] == bits[p];
+  check(statistics, "selection case: plane statistics of the 2x2 block");
+  if (!statistics) return;
+
+  RdestFrame frame;
+  frame.irreversible = true;
+  frame.layers = 1;
+  for (const int64_t weight : {int64_t{0}, int64_t{300}, int64_t{-700}}) {
+    int64_t slope[4];
+    for (int p = 0; p < 4; ++p) {
+      const int64_t gain = log2_domain(static_cast<uint64_t>(std::max<int64_t>(d[p], 1)));
+      slope[p] = d[p] < 1 ? kRdestLowestSlope : gain - log2_domain(bits[p]) + 512 * p + weight;
+    }
+    for (const int16_t threshold : {2000, 1814, 1000, 711, 500, 199, 0, -32768}) {
+      unsigned expected = 0;
+      for (int p = 3; p >= 0; --p)
+        if (slope[p] >= threshold) expected = 4 - static_cast<unsigned>(p);
+      const RdestDecision decision = rdest_decide(frame, threshold, block, weight);
+      const unsigned passes = expected == 0 ? 0 : 3 * expected - 2;
+      check(decision.layer_planes[0] == expected && decision.layer_passes[0] == passes &&
+                decision.layer_passes[3] == passes && decision.coded_planes == std::min(expected + 1, 4u),
+            "selection case: W " + std::to_string(weight) + " threshold " + std::to_string(threshold) + ": " +
+                std::to_string(decision.layer_planes[0]) + " planes, expected " + std::to_string(expected));
+    }
+  }
+
+  // two layers at W = 0 (slopes 1814, -32768, 711, 199 from the top): layer 0 at 500 + 16 * 40
+  // takes the top plane only, the last layer at 500 reaches plane 1 across plane 2
+  frame.layers = 2;
+  frame.layer_offset = 40;
+  const RdestDecision decision = rdest_decide(frame, 500, block, 0);
+  check(decision.layer_passes[0] == 1 && decision.layer_passes[1] == 7 && decision.layer_passes[3] == 7 &&
+            decision.coded_planes == 4,
+        "selection case: two layers give " + std::to_string(decision.layer_passes[0]) + " and " +
+            std::to_string(decision.layer_passes[1]) + " passes, expected 1 and 7");
+}
+
+// Threshold adaptation: each update is L(C) - L(B + B / 32), frame n's update reaches frame
+// n + 2, the sum saturates at 16 bits signed, and a load drops the updates of earlier frames
+void adaptation_case() {
+  struct Update {
+    uint32_t coded;
+    uint32_t budget;
+    int64_t expected;
+  };
+  // L(1056) = 2560 + round(256 log2 (33 / 32)) = 2571, and doubling C adds exactly 256
+  const Update updates[] = {
+      {1024, 1024, -11}, {2112, 1024, 256}, {1056, 1024, 0}, {1, 1024, -2571}, {4000000000u, 1, 8162},
+  };
+  for (const Update& update : updates) {
+    const int64_t got = rdest_update(update.coded, update.budget);
+    check(got == update.expected && got == log2_domain(update.coded) -
+                                               log2_domain(uint64_t{update.budget} + update.budget / 32),
+          "update for C " + std::to_string(update.coded) + " B " + std::to_string(update.budget) + ": " +
+              std::to_string(got) + ", expected " + std::to_string(update.expected));
+  }
+
+  RdestThresholds thresholds(1);
+  const uint32_t budget = 1024;
+  const uint32_t coded[] = {4096, 4096, 4096, 512, 1056, 1024};
+  int64_t value = 0;
+  for (uint32_t n = 0; n < 6; ++n) {
+    RdestFrame frame;
+    frame.budget = budget;
+    frame.sequence = n;
+    thresholds.start(0, frame);
+  }
+  for (uint32_t n = 0; n < 6; ++n) {
+    int16_t threshold = 0;
+    check(thresholds.frame_threshold(0, n, threshold) && threshold == rdest_saturate(value),
+          "adaptation: frame " + std::to_string(n) + " threshold " + std::to_string(threshold) + ", expected " +
+              std::to_string(value));
+    if (n >= 1) {
+      // the update of frame n - 1 is known only now, and frame n + 1 is the first to use it
+      check(n + 1 >= 6 || !thresholds.frame_threshold(0, n + 1, threshold),
+            "adaptation: frame " + std::to_string(n + 1) + " has a threshold before frame " +
+                std::to_string(n - 1) + " is decided");
+      thresholds.feedback(0, n - 1, 0, coded[n - 1]);
+      value = rdest_saturate(value + rdest_update(coded[n - 1], budget));
+    }
+  }
+  check(thresholds.value(0) == rdest_saturate(value), "adaptation: CH_THRESHOLD after five updates");
+  check(rdest_saturate(40000) == 32767 && rdest_saturate(-40000) == -32768, "adaptation: saturation");
+
+  RdestThresholds loaded(1);
+  for (uint32_t n = 0; n < 4; ++n) {
+    RdestFrame frame;
+    frame.budget = budget;
+    frame.sequence = n;
+    frame.load = n == 2;
+    frame.load_value = -1000;
+    loaded.start(0, frame);
+  }
+  loaded.feedback(0, 0, 0, 4096);
+  loaded.feedback(0, 1, 0, 4096);
+  int16_t threshold = 0;
+  check(loaded.frame_threshold(0, 2, threshold) && threshold == -1000, "adaptation: the loading frame");
+  check(loaded.frame_threshold(0, 3, threshold) && threshold == -1000,
+        "adaptation: updates of frames before the load reach the frame after it");
+}
 
 // allot_frame on random blocks: every block keeps a whole number of groups, and the kept
 // groups cost exactly the units counted, never more than the allotment
 void rate_probe(std::mt19937_64& rng, int frames) {
+  int went_on = 0;
   auto draw = [&](int64_t low, int64_t high) { return std::uniform_int_distribution<int64_t>(low, high)(rng); };
   for (int f = 0; f < frames; ++f) {
     std::vector<RateBlock> blocks(static_cast<size_t>(draw(1, 6)));
@@ -317,13 +769,17 @@ void rate_probe(std::mt19937_64& rng, int frames) {
 
     int64_t kept_units = 0;
     bool boundaries = true;
+    std::vector<RateGroup> groups;
+    std::vector<int> pass_counts;
     for (size_t b = 0; b < blocks.size(); ++b) {
       bool boundary = result.kept[b] == 0;
       for (const RateGroup& group : hull_groups(blocks[b], layers, static_cast<int64_t>(b))) {
         if (group.end_pass <= result.kept[b]) kept_units += group.cost;
         boundary = boundary || group.end_pass == result.kept[b];
+        groups.push_back(group);
       }
       boundaries = boundaries && boundary;
+      pass_counts.push_back(static_cast<int>(blocks[b].passes.size()));
     }
     const std::string where = "rate probe frame " + std::to_string(f) + " budget " + std::to_string(budget);
     check(boundaries, where + ": a block keeps part of a group");
@@ -332,13 +788,10 @@ void rate_probe(std::mt19937_64& rng, int frames) {
     check(kept_units <= result.allotment,
           where + ": kept groups cost " + std::to_string(kept_units) + " units over the allotment " +
               std::to_string(result.allotment));
+    went_on += check_visit(groups, pass_counts, result, where);
   }
-}
-
-bool parse_seed(const char* text, uint64_t* seed) {
-  char* end = nullptr;
-  *seed = std::strtoull(text, &end, 0);
-  return end != text && *end == '\0';
+  std::printf("rate probe: %d frames, %d where the visit kept a group after a skipped one\n", frames, went_on);
+  check(went_on > 0, "rate probe: no frame kept a cut-bin group after a skipped one");
 }
 
 struct FrameInfo {
@@ -376,6 +829,7 @@ Case random_case(std::mt19937_64& rng, const FrameInfo& info, bool extras) {
 
   if (extras) {
     config.set_order(static_cast<unsigned>(draw(0, 4)), static_cast<unsigned>(draw(1, 4)));
+    config.set_tile_parts(draw(0, 1) != 0);
     if (draw(0, 1)) {
       uint32_t words[2] = {0, 0};
       for (int r = 0; r < 6; ++r) {
@@ -392,22 +846,24 @@ Case random_case(std::mt19937_64& rng, const FrameInfo& info, bool extras) {
   return test;
 }
 
-}  // namespace
+// The same case on the 9/7 path: ICT or none for 4:4:4, random guard bits, layer offsets and steps
+void make_irreversible(Case& test, int coarseness, std::mt19937_64& rng) {
+  auto draw = [&](int64_t low, int64_t high) { return std::uniform_int_distribution<int64_t>(low, high)(rng); };
+  EncoderConfig& config = test.config;
+  const unsigned mct = config.format() == 1 && draw(0, 2) != 0 ? 2 : 0;
+  config.set_format(config.format(), config.depth(), mct, config.levels(), config.block32() != 0);
+  config.at(FJ_CFG_QUANT) = static_cast<uint32_t>(draw(1, 3));
+  config.at(FJ_CFG_LAYER_OFFSET) = static_cast<uint32_t>(draw(0, 0xffffffff)) & 0x3f3f3f3fu;
+  set_irreversible_steps(config, coarseness, rng);
+}
 
-int main(int argc, char** argv) {
-  uint64_t seed = 1;
+// Every case of one seed; +frames= and +peak= name other frame folders
+void run_cases(unsigned long seed, int argc, char** argv) {
   std::string folder = "dv/tests/cases/frames";
   std::string peak_folder = "dv/tests/cases/peak";
   for (int i = 1; i < argc; ++i) {
-    if (std::strncmp(argv[i], "+seed=", 6) == 0) {
-      if (!parse_seed(argv[i] + 6, &seed)) return 2;
-    } else if (std::strncmp(argv[i], "+frames=", 8) == 0) {
-      folder = argv[i] + 8;
-    } else if (std::strncmp(argv[i], "+peak=", 6) == 0) {
-      peak_folder = argv[i] + 6;
-    } else if (argv[i][0] != '+') {
-      if (!parse_seed(argv[i], &seed)) return 2;
-    }
+    if (std::strncmp(argv[i], "+frames=", 8) == 0) folder = argv[i] + 8;
+    if (std::strncmp(argv[i], "+peak=", 6) == 0) peak_folder = argv[i] + 6;
   }
   const auto start = std::chrono::steady_clock::now();
 
@@ -445,7 +901,10 @@ int main(int argc, char** argv) {
       runner.lossless(test);
     }
 
-    // Rate control alone on random blocks
+    // Pass selection, threshold adaptation and rate control alone, directed and on random blocks
+    selection_case();
+    adaptation_case();
+    rate_skip_case();
     rate_probe(rng, 20000);
 
     // Peak frames: all-zero blocks beside blocks at the most planes the reversible path reaches
@@ -492,6 +951,41 @@ int main(int argc, char** argv) {
       runner.lossless(random_case(rng, info, true));
     }
 
+    // 9/7, every pass sent: a third of the frames by seed, whole-frame tile, 0 to 5 levels
+    for (size_t i = 0; i < infos.size(); ++i) {
+      if (i % 3 != (seed + 1) % 3) continue;
+      const FrameInfo& info = infos[i];
+      Case test;
+      test.frame = info.name;
+      const unsigned format = info.components == 1 ? 0 : (info.chroma422 ? 2 : 1);
+      test.config.set_format(format, info.bits, 0, static_cast<unsigned>(5 - i % 6), i % 4 == 1);
+      test.config.set_frame(static_cast<unsigned>(info.width), static_cast<unsigned>(info.height));
+      test.config.set_tile(static_cast<unsigned>(std::min<int64_t>(info.width, 1024)),
+                           static_cast<unsigned>(info.height));
+      test.config.set_budget(0xffffffffu);
+      make_irreversible(test, static_cast<int>(i % 4) - 1, rng);
+      runner.lossy(test);
+    }
+
+    // 9/7 on random geometry, orders, layers, precincts and tile-parts
+    for (int i = 0; i < 6; ++i) {
+      const FrameInfo& info = infos[std::uniform_int_distribution<size_t>(0, infos.size() - 1)(rng)];
+      if (info.width * info.height > 60000) continue;
+      Case test = random_case(rng, info, true);
+      make_irreversible(test, i % 3, rng);
+      runner.lossy(test);
+    }
+
+    // 9/7 under budgets from 4:1 to 30:1, at thresholds around zero
+    for (int i = 0; i < 8; ++i) {
+      const FrameInfo& info = infos[std::uniform_int_distribution<size_t>(0, infos.size() - 1)(rng)];
+      if (info.width * info.height > 60000) continue;
+      Case test = random_case(rng, info, i % 2 == 0);
+      make_irreversible(test, i % 3 - 1, rng);
+      const int16_t threshold = static_cast<int16_t>(std::uniform_int_distribution<int>(-3000, 1500)(rng));
+      runner.lossy_trimmed(test, threshold, std::uniform_real_distribution<double>(4.0, 30.0)(rng));
+    }
+
     // Budgets, from BUDGET through trimming to the full size
     for (int i = 0; i < 2; ++i) {
       const FrameInfo& info = infos[std::uniform_int_distribution<size_t>(0, infos.size() - 1)(rng)];
@@ -508,14 +1002,18 @@ int main(int argc, char** argv) {
   for (const char* suffix : {".j2k", ".raw", ".log"}) std::remove((runner.scratch + suffix).c_str());
   const double seconds =
       std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
-  std::printf("encoder_selftest: %d checks, %d ffmpeg round trips, %d budget cases (%d trimmed), %.1f s\n", checks,
-              runner.decoded, runner.budget_cases, runner.trimmed, seconds);
+  std::printf("encoder_selftest: %d ffmpeg decodes, %d budget cases (%d trimmed), %.1f s\n", runner.decoded,
+              runner.budget_cases, runner.trimmed, seconds);
+  std::printf("9/7 frames against the model's reconstruction: %d, largest PSNR gap %.3f dB\n", runner.lossy_compared,
+              runner.worst_gap);
+  std::printf("frames whose cut-bin visit kept a group after a skipped one: %d\n", frames_went_on);
+  if (runner.lossy_compared == 0) check(false, "no 9/7 frame was compared");
   if (runner.decoded == 0) check(false, "no frame was decoded");
-  if (failures) {
-    std::printf("FAIL encoder_selftest seed=%llu: %d errors, first: %s\n", static_cast<unsigned long long>(seed),
-                failures, first_failure.c_str());
-    return 1;
-  }
-  std::printf("PASS encoder_selftest seed=%llu\n", static_cast<unsigned long long>(seed));
-  return 0;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  return selftest::run("encoder_selftest", argc, argv,
+                       [argc, argv](unsigned long seed) { run_cases(seed, argc, argv); });
 }

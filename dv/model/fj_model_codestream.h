@@ -3,6 +3,8 @@
 
 #include <array>
 #include <cstdint>
+#include <string>
+#include <utility>
 #include <vector>
 
 #include "fj_model_frame.h"
@@ -26,6 +28,7 @@ struct CodestreamParams {
   bool reversible_colour = false;  // RCT, which adds one bit to every exponent
   bool reversible = true;          // 5/3
   int guard = 2;
+  bool tile_parts = false;         // CFG_FORMAT.TILE_PARTS
   PrecinctExponents precincts{};   // resolutions 0 to levels are used
   std::array<uint16_t, 16> steps{};
 
@@ -40,9 +43,40 @@ struct CodestreamParams {
 // SOC, SIZ, COD and QCD
 std::vector<uint8_t> main_header(const CodestreamParams& params);
 
-// SOT, SOD and the tile's packets
+// Tile-part of each packet of a tile, in packet order. A tile-part starts at each step of the
+// order's first index that has a packet (layer, resolution or component); PCRL keeps one.
+std::vector<int> packet_tile_parts(const TileLayout& layout, int layers, Progression order, bool tile_parts);
+
+// Tile-parts of a tile, each costing SOT and SOD in rate control
+int tile_part_count(const TileLayout& layout, int layers, Progression order, bool tile_parts);
+
+// SOT, SOD and the packets of every tile-part of a tile; parts gives each packet's tile-part
+void append_tile(std::vector<uint8_t>& out, int tile_index, const std::vector<uint8_t>& packets,
+                 const std::vector<PacketInfo>& infos, const std::vector<int>& parts);
+
+// The tile as one tile-part
 void append_tile_part(std::vector<uint8_t>& out, int tile_index, const std::vector<uint8_t>& packets);
 void append_eoc(std::vector<uint8_t>& out);
+
+// A codestream cut into its main header and tile-parts, for checks on bytes the block wrote
+struct TilePartView {
+  int tile = 0;
+  int part = 0;        // TPsot
+  int parts = 0;       // TNsot
+  size_t offset = 0;   // of SOT
+  size_t length = 0;   // Psot
+};
+
+struct CodestreamView {
+  size_t main_header_bytes = 0;
+  std::vector<TilePartView> tile_parts;
+  // Packet bytes of each tile that has a tile-part, its tile-parts joined in order
+  std::vector<std::pair<int, std::vector<uint8_t>>> tiles;
+};
+
+// Checks SOC, the marker segments, SOT fields (Lsot, TPsot in sequence, one TNsot per tile, tiles
+// in increasing order) and EOC at the end; false with a reason on the first fault
+bool parse_codestream(const std::vector<uint8_t>& stream, CodestreamView* view, std::string* error);
 
 // Standard subband index of a (resolution, band) pair
 int subband_number(int resolution, Band band);

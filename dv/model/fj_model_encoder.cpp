@@ -7,6 +7,7 @@
 
 #include "fj_model_dwt.h"
 #include "fj_model_ingest.h"
+#include "fj_model_rdest.h"
 #include "fj_model_spill.h"
 
 namespace fj::model {
@@ -41,6 +42,33 @@ void EncoderConfig::set_format(unsigned format, unsigned depth, unsigned mct, un
   word |= (mct << FJ_CFG_FORMAT_MCT_SHIFT) & FJ_CFG_FORMAT_MCT_MASK;
   word |= (levels << FJ_CFG_FORMAT_LEVELS_SHIFT) & FJ_CFG_FORMAT_LEVELS_MASK;
   word |= ((block32 ? 1u : 0u) << FJ_CFG_FORMAT_BLOCK32_SHIFT) & FJ_CFG_FORMAT_BLOCK32_MASK;
+}
+
+uint16_t EncoderConfig::step(int subband) const {
+  const uint32_t word = at(FJ_CFG_QSTEP0 + 4 * static_cast<uint32_t>(subband / 2));
+  return static_cast<uint16_t>(subband % 2 ? word >> 16 : word & 0xffff);
+}
+
+void EncoderConfig::set_step(int subband, uint16_t step) {
+  uint32_t& word = at(FJ_CFG_QSTEP0 + 4 * static_cast<uint32_t>(subband / 2));
+  const unsigned shift = subband % 2 ? 16 : 0;
+  word = (word & ~(0xffffu << shift)) | static_cast<uint32_t>(step) << shift;
+}
+
+void EncoderConfig::set_irreversible(uint16_t step) {
+  std::array<uint16_t, 16> steps;
+  steps.fill(step);
+  set_irreversible(steps);
+}
+
+void EncoderConfig::set_irreversible(const std::array<uint16_t, 16>& steps) {
+  at(FJ_CFG_FORMAT) |= FJ_CFG_FORMAT_FILTER_MASK;
+  for (int b = 0; b < 16; ++b) set_step(b, steps[static_cast<size_t>(b)]);
+}
+
+void EncoderConfig::set_tile_parts(bool enable) {
+  at(FJ_CFG_FORMAT) &= ~FJ_CFG_FORMAT_TILE_PARTS_MASK;
+  if (enable) at(FJ_CFG_FORMAT) |= FJ_CFG_FORMAT_TILE_PARTS_MASK;
 }
 
 void EncoderConfig::set_order(unsigned order, unsigned layers) {
@@ -153,9 +181,9 @@ std::string check_config(const EncoderConfig& config) {
   return std::string();
 }
 
-int64_t fixed_cost_bytes(const CodestreamParams& params, int64_t tiles, int64_t packets) {
+int64_t fixed_cost_bytes(const CodestreamParams& params, int64_t tile_parts, int64_t packets) {
   const int64_t main = static_cast<int64_t>(main_header(params).size());
-  return main + kEocBytes + tiles * (kSotBytes + kSodBytes) + packets;
+  return main + kEocBytes + tile_parts * (kSotBytes + kSodBytes) + packets;
 }
 
 namespace {
@@ -171,24 +199,64 @@ CodestreamParams codestream_params(const EncoderConfig& config) {
   params.reversible_colour = config.mct() == 1;
   params.reversible = config.filter() == 0;
   params.guard = static_cast<int>(config.guard());
+  params.tile_parts = config.tile_parts() != 0;
   for (int r = 0; r < 6; ++r) params.precincts[static_cast<size_t>(r)] = config.precinct(r);
-  for (int s = 0; s < 16; ++s) {
-    const uint32_t word = config.at(FJ_CFG_QSTEP0 + 4 * static_cast<uint32_t>(s / 2));
-    params.steps[static_cast<size_t>(s)] = static_cast<uint16_t>(s % 2 ? word >> 16 : word & 0xffff);
-  }
+  for (int b = 0; b < 16; ++b) params.steps[static_cast<size_t>(b)] = config.step(b);
   return params;
+}
+
+// Pass selection settings as fj_rdest takes them from the frame context
+RdestFrame rdest_frame(const EncoderConfig& config) {
+  RdestFrame frame;
+  frame.irreversible = config.filter() != 0;
+  frame.layers = config.layers();
+  frame.levels = config.levels();
+  frame.depth = config.depth();
+  frame.mct = config.mct();
+  frame.guard = config.guard();
+  frame.layer_offset = config.at(FJ_CFG_LAYER_OFFSET);
+  frame.job_cap = field(config.at(FJ_CFG_SCHED), FJ_CFG_SCHED_JOB_CAP_MASK, FJ_CFG_SCHED_JOB_CAP_SHIFT);
+  for (int b = 0; b < 16; ++b) frame.qstep[static_cast<size_t>(b)] = config.step(b);
+  frame.budget = config.budget();
+  return frame;
+}
+
+// Coefficients of one block: the 5/3 integers clipped to 16 magnitude bits, or the 9/7
+// words through the dead-zone quantizer
+std::vector<int32_t> block_coefficients(const SubbandCoefficients& subband, const LayoutBlock& layout,
+                                        const CodestreamParams& params, int64_t* clipped) {
+  const uint16_t step = params.steps[static_cast<size_t>(quantizer_subband(layout.resolution, layout.band))];
+  const int gain = quantizer_gain(layout.band);
+  std::vector<int32_t> coefficients;
+  coefficients.reserve(static_cast<size_t>(layout.area.area()));
+  for (int64_t y = layout.area.y0; y < layout.area.y1; ++y) {
+    for (int64_t x = layout.area.x0; x < layout.area.x1; ++x) {
+      const int32_t value = subband.values.at(x, y);
+      bool clip = false;
+      int32_t coefficient = 0;
+      if (params.reversible) {
+        clip = std::abs(value) > kMaxMagnitude;
+        coefficient = clip ? (value < 0 ? -kMaxMagnitude : kMaxMagnitude) : value;
+      } else {
+        coefficient = quantize_irreversible(value, step, gain, params.guard, &clip);
+      }
+      *clipped += clip ? 1 : 0;
+      coefficients.push_back(coefficient);
+    }
+  }
+  return coefficients;
 }
 
 }  // namespace
 
-EncodedFrame encode_frame(const std::vector<Plane>& planes, const EncoderConfig& config) {
+EncodedFrame encode_frame(const std::vector<Plane>& planes, const EncoderConfig& config, int16_t threshold) {
   EncodedFrame result;
+  result.threshold = threshold;
   result.reason = check_config(config);
   if (!result.reason.empty()) {
     result.status = FrameStatus::kConfig;
     return result;
   }
-  if (config.filter() != 0) throw std::runtime_error("the model codes the reversible path only");
 
   result.params = codestream_params(config);
   const CodestreamParams& params = result.params;
@@ -215,45 +283,68 @@ EncodedFrame encode_frame(const std::vector<Plane>& planes, const EncoderConfig&
     EncodedTile tile;
     tile.index = t;
     tile.layout = tile_layout(image, geometries.back(), params.block_log2, params.precincts);
+    tile.tile_parts = tile_part_count(tile.layout, params.layers, params.order, params.tile_parts);
     result.packet_count += static_cast<int64_t>(tile.layout.precincts.size()) * params.layers;
+    result.tile_part_count += tile.tile_parts;
     result.tiles.push_back(std::move(tile));
   }
   result.main_header_bytes = static_cast<int64_t>(main_header(params).size());
-  result.fixed_bytes = fixed_cost_bytes(params, image.tile_count(), result.packet_count);
+  result.fixed_bytes = fixed_cost_bytes(params, result.tile_part_count, result.packet_count);
 
   // Every block of every tile
-  const ColourTransform transform = config.mct() == 1 ? ColourTransform::Reversible : ColourTransform::None;
+  const Filter filter = params.reversible ? Filter::Reversible53 : Filter::Irreversible97;
+  const ColourTransform transform = config.mct() == 1   ? ColourTransform::Reversible
+                                    : config.mct() == 2 ? ColourTransform::Irreversible
+                                                        : ColourTransform::None;
+  const RdestFrame selection = rdest_frame(config);
   std::vector<RateBlock> rate_blocks;
+  std::vector<std::array<unsigned, kMaxLayers>> selected_passes;
+  int64_t coded_pass_bytes = 0;
   for (EncodedTile& tile : result.tiles) {
     const TileGeometry& geometry = geometries[static_cast<size_t>(tile.index)];
-    const std::vector<SampleArray> samples = ingest_tile(frame, geometry, transform, Filter::Reversible53);
+    const std::vector<SampleArray> samples = ingest_tile(frame, geometry, transform, filter);
     std::vector<Decomposition> decompositions;
-    for (const SampleArray& component : samples) decompositions.push_back(forward_53(component, params.levels));
+    for (const SampleArray& component : samples) {
+      decompositions.push_back(params.reversible ? forward_53(component, params.levels)
+                                                 : forward_97(component, params.levels));
+    }
 
     for (size_t b = 0; b < tile.layout.blocks.size(); ++b) {
       const LayoutBlock& layout = tile.layout.blocks[b];
       const SubbandCoefficients& subband =
           find_subband(decompositions[static_cast<size_t>(layout.component)], layout.resolution, layout.band);
-      std::vector<int32_t> coefficients;
-      for (int64_t y = layout.area.y0; y < layout.area.y1; ++y) {
-        for (int64_t x = layout.area.x0; x < layout.area.x1; ++x) {
-          const int32_t value = subband.values.at(x, y);
-          if (std::abs(value) > kMaxMagnitude) {
-            ++result.clipped;
-            coefficients.push_back(value < 0 ? -kMaxMagnitude : kMaxMagnitude);
-          } else {
-            coefficients.push_back(value);
-          }
-        }
-      }
 
       EncodedBlock block;
       block.tile = tile.index;
       block.index = static_cast<int64_t>(b);
       block.layout = layout;
-      block.coded = fj_model::encode_block(coefficients, static_cast<int>(layout.area.width()),
+      block.coefficients = block_coefficients(subband, layout, params, &result.clipped);
+
+      // Pass selection from the block's plane statistics
+      std::vector<uint32_t> magnitudes;
+      magnitudes.reserve(block.coefficients.size());
+      for (int32_t value : block.coefficients) magnitudes.push_back(static_cast<uint32_t>(std::abs(value)));
+      RdestBlock statistics;
+      statistics.resolution = static_cast<unsigned>(layout.resolution);
+      statistics.band = static_cast<unsigned>(layout.band);
+      statistics.width = static_cast<unsigned>(layout.area.width());
+      statistics.height = static_cast<unsigned>(layout.area.height());
+      statistics.num_planes = rdest_num_planes(magnitudes);
+      statistics.stats = rdest_statistics(magnitudes);
+      const int64_t weight = subband_weight(!params.reversible, params.levels, layout.resolution,
+                                            static_cast<int>(layout.band),
+                                            params.steps[static_cast<size_t>(quantizer_subband(layout.resolution, layout.band))]);
+      const RdestDecision decision = rdest_decide(selection, threshold, statistics, weight);
+
+      // RESET and TERMALL make every pass independent of the passes after it, so the
+      // coded passes are the first ones of the whole block's code.
+      block.coded = fj_model::encode_block(block.coefficients, static_cast<int>(layout.area.width()),
                                            static_cast<int>(layout.area.height()),
                                            static_cast<fj_model::Orientation>(static_cast<int>(layout.band)));
+      if (block.coded.planes != static_cast<int>(decision.num_planes))
+        throw std::runtime_error("plane count of the coder and of the statistics differ");
+      const size_t coded_passes = decision.coded_planes == 0 ? 0 : 3 * decision.coded_planes - 2;
+      block.coded.passes.resize(std::min(block.coded.passes.size(), coded_passes));
       for (fj_model::CodedPass& pass : block.coded.passes) {
         pass.decisions.clear();
         pass.decisions.shrink_to_fit();
@@ -267,12 +358,19 @@ EncodedFrame encode_frame(const std::vector<Plane>& planes, const EncoderConfig&
       rate.zero_planes = block.zero_planes;
       rate.tree_levels = layout.tree_levels;
       rate.first_of_precinct = layout.first_of_precinct;
-      for (const fj_model::CodedPass& pass : block.coded.passes)
+      rate.weight = weight;
+      for (const fj_model::CodedPass& pass : block.coded.passes) {
         rate.passes.push_back(RatePass{static_cast<uint32_t>(pass.length), pass.distortion, pass.plane});
+        coded_pass_bytes += pass.length;
+      }
       rate_blocks.push_back(std::move(rate));
+      std::array<unsigned, kMaxLayers> layer_passes{};
+      for (int l = 0; l < kMaxLayers; ++l) layer_passes[static_cast<size_t>(l)] = decision.layer_passes[static_cast<size_t>(l)];
+      selected_passes.push_back(layer_passes);
       tile.blocks.push_back(std::move(block));
     }
   }
+  result.coded_bytes = result.fixed_bytes + coded_pass_bytes;
 
   // Budget
   result.rate = allot_frame(rate_blocks, config.budget(), result.fixed_bytes, params.layers);
@@ -282,12 +380,18 @@ EncodedFrame encode_frame(const std::vector<Plane>& planes, const EncoderConfig&
     return result;
   }
 
-  // Every pass is selected for the first layer in the reversible path
+  // Layer l sends the smaller of the selected count and the kept count, and the last layer
+  // the kept count, which takes in the kept passes of the extra coded plane
   size_t next = 0;
   for (EncodedTile& tile : result.tiles) {
     for (EncodedBlock& block : tile.blocks) {
-      block.kept = result.rate.kept[next++];
-      for (int l = 0; l < kMaxLayers; ++l) block.layer_passes[static_cast<size_t>(l)] = block.kept;
+      block.kept = result.rate.kept[next];
+      for (int l = 0; l < kMaxLayers; ++l) {
+        const int selected = static_cast<int>(selected_passes[next][static_cast<size_t>(l)]);
+        const bool last = l + 1 >= params.layers;
+        block.layer_passes[static_cast<size_t>(l)] = last ? block.kept : std::min(selected, block.kept);
+      }
+      ++next;
     }
   }
 
@@ -306,10 +410,15 @@ EncodedFrame encode_frame(const std::vector<Plane>& planes, const EncoderConfig&
         encode_tile_packets(tile.layout, packet_blocks, params.layers, params.order, &tile.packets);
     tile.packet_offset = result.codestream.size() + kSotBytes + kSodBytes;
     tile.packet_bytes = packets.size();
-    append_tile_part(result.codestream, static_cast<int>(tile.index), packets);
+    append_tile(result.codestream, static_cast<int>(tile.index), packets, tile.packets,
+                packet_tile_parts(tile.layout, params.layers, params.order, params.tile_parts));
   }
   append_eoc(result.codestream);
   return result;
+}
+
+EncodedFrame encode_frame(const std::vector<Plane>& planes, const EncoderConfig& config) {
+  return encode_frame(planes, config, config.threshold());
 }
 
 }  // namespace fj::model

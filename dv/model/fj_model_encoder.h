@@ -25,8 +25,8 @@ struct EncoderConfig {
   // Scratch ring sizes, checked at frame start when not zero
   uint32_t coef_ring_size = 0;
   uint32_t coded_ring_size = 0;
-  // The block refuses precincts below the default size with CONFIG; the model's own
-  // self-test still codes them to check its packet builder
+  // The block refuses precincts below the default size with CONFIG; unit tests and the
+  // model's own self-test still code them to check the packet builder
   bool small_precincts = false;
 
   EncoderConfig();  // reset values
@@ -39,6 +39,9 @@ struct EncoderConfig {
   unsigned mct() const { return field(at(FJ_CFG_FORMAT), FJ_CFG_FORMAT_MCT_MASK, FJ_CFG_FORMAT_MCT_SHIFT); }
   unsigned filter() const { return field(at(FJ_CFG_FORMAT), FJ_CFG_FORMAT_FILTER_MASK, FJ_CFG_FORMAT_FILTER_SHIFT); }
   unsigned levels() const { return field(at(FJ_CFG_FORMAT), FJ_CFG_FORMAT_LEVELS_MASK, FJ_CFG_FORMAT_LEVELS_SHIFT); }
+  unsigned tile_parts() const {
+    return field(at(FJ_CFG_FORMAT), FJ_CFG_FORMAT_TILE_PARTS_MASK, FJ_CFG_FORMAT_TILE_PARTS_SHIFT);
+  }
   unsigned block32() const { return field(at(FJ_CFG_FORMAT), FJ_CFG_FORMAT_BLOCK32_MASK, FJ_CFG_FORMAT_BLOCK32_SHIFT); }
   unsigned layers() const {
     return 1 + field(at(FJ_CFG_FORMAT), FJ_CFG_FORMAT_LAYERS_M1_MASK, FJ_CFG_FORMAT_LAYERS_M1_SHIFT);
@@ -46,6 +49,9 @@ struct EncoderConfig {
   unsigned order() const { return field(at(FJ_CFG_FORMAT), FJ_CFG_FORMAT_ORDER_MASK, FJ_CFG_FORMAT_ORDER_SHIFT); }
   unsigned guard() const { return field(at(FJ_CFG_QUANT), FJ_CFG_QUANT_GUARD_MASK, FJ_CFG_QUANT_GUARD_SHIFT); }
   uint32_t budget() const { return at(FJ_CFG_BUDGET); }
+  int16_t threshold() const { return static_cast<int16_t>(at(FJ_CFG_THRESHOLD) & FJ_CFG_THRESHOLD_VALUE_MASK); }
+  // STEPb of CFG_QSTEP0 to CFG_QSTEP7
+  uint16_t step(int subband) const;
   uint8_t precinct(int resolution) const;
 
   // Setters for tests, each writing one field
@@ -56,6 +62,14 @@ struct EncoderConfig {
   void set_image_offset(unsigned x, unsigned y);
   void set_tile_offset(unsigned x, unsigned y);
   void set_budget(uint32_t bytes) { at(FJ_CFG_BUDGET) = bytes; }
+  // FILTER 1 with the given step field for every subband
+  void set_irreversible(uint16_t step);
+  void set_irreversible(const std::array<uint16_t, 16>& steps);
+  void set_step(int subband, uint16_t step);
+  void set_threshold(int16_t value) {
+    at(FJ_CFG_THRESHOLD) = (at(FJ_CFG_THRESHOLD) & ~FJ_CFG_THRESHOLD_VALUE_MASK) | static_cast<uint16_t>(value);
+  }
+  void set_tile_parts(bool enable);
 };
 
 enum class FrameStatus { kOk = 0, kConfig = 1, kBudget = 2 };
@@ -68,8 +82,9 @@ struct EncodedBlock {
   int max_planes = 0;  // Mb
   int zero_planes = 0;
   int kept = 0;
-  std::array<int, kMaxLayers> layer_passes{};
-  fj_model::CodedBlock coded;
+  std::array<int, kMaxLayers> layer_passes{};  // passes sent after each layer, the kept count from the last
+  std::vector<int32_t> coefficients;  // quantized, raster order at the block's width
+  fj_model::CodedBlock coded;         // the coded passes only
 };
 
 struct EncodedTile {
@@ -77,8 +92,9 @@ struct EncodedTile {
   TileLayout layout;
   std::vector<EncodedBlock> blocks;  // geometric order
   std::vector<PacketInfo> packets;
-  size_t packet_offset = 0;  // first packet byte in the codestream
-  size_t packet_bytes = 0;
+  int tile_parts = 1;
+  size_t packet_offset = 0;  // first packet byte in the codestream, in the tile's first tile-part
+  size_t packet_bytes = 0;   // every packet of the tile
 };
 
 struct EncodedFrame {
@@ -90,7 +106,10 @@ struct EncodedFrame {
   int64_t clipped = 0;
   int64_t main_header_bytes = 0;
   int64_t fixed_bytes = 0;
+  int64_t coded_bytes = 0;  // fixed bytes plus every coded pass, before trimming
   int64_t packet_count = 0;
+  int64_t tile_part_count = 0;
+  int16_t threshold = 0;
   RateResult rate;
   std::vector<EncodedTile> tiles;
 };
@@ -101,10 +120,14 @@ std::string check_config(const EncoderConfig& config);
 // The image geometry of a configuration
 ImageGeometry config_geometry(const EncoderConfig& config);
 
-// Planes hold each component's image area from its first sample, stride = width
+// Planes hold each component's image area from its first sample, stride = width. The
+// 9/7 path selects passes with the given threshold of the last layer.
+EncodedFrame encode_frame(const std::vector<Plane>& planes, const EncoderConfig& config, int16_t threshold);
+
+// The same with CFG_THRESHOLD.VALUE as the threshold, whatever LOAD says
 EncodedFrame encode_frame(const std::vector<Plane>& planes, const EncoderConfig& config);
 
 // Fixed costs of step 1 of the rate control, in bytes
-int64_t fixed_cost_bytes(const CodestreamParams& params, int64_t tiles, int64_t packets);
+int64_t fixed_cost_bytes(const CodestreamParams& params, int64_t tile_parts, int64_t packets);
 
 }  // namespace fj::model

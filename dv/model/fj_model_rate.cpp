@@ -2,9 +2,12 @@
 #include "fj_model_rate.h"
 
 #include <algorithm>
+#include <array>
 #include <cmath>
 #include <map>
 #include <stdexcept>
+
+#include "fj_model_dwt.h"
 
 namespace fj::model {
 
@@ -31,7 +34,66 @@ int codeword_step(int pass) {
   }
 }
 
+// Tile side for the synthesis bases: the level-5 basis spans about 250 samples, so one
+// from the middle of a 512-sample tile never meets the extension.
+constexpr int64_t kEnergyTile = 512;
+constexpr int kEnergyLevels = 5;
+
+// Energy of one band's synthesis basis, from a unit coefficient in the middle of the band
+double synthesis_energy(int levels, int resolution, Band band) {
+  const Rect tile{0, 0, kEnergyTile, kEnergyTile};
+  const RealArray zero{tile, std::vector<double>(static_cast<size_t>(tile.area()), 0.0)};
+  std::vector<RealSubband> subbands = forward_97_real(zero, levels);
+  for (RealSubband& subband : subbands) {
+    if (subband.resolution != resolution || subband.band != band) continue;
+    const int64_t x = subband.area.width() / 2;
+    const int64_t y = subband.area.height() / 2;
+    subband.values[static_cast<size_t>(y * subband.area.width() + x)] = 1.0;
+  }
+  const RealArray samples = inverse_97_real(subbands, tile, levels);
+  double energy = 0.0;
+  for (double value : samples.values) energy += value * value;
+  return energy;
+}
+
 }  // namespace
+
+int subband_energy_log2(int levels, int resolution, int band) {
+  if (levels < 0 || levels > kEnergyLevels || band < 0 || band > 3) throw std::invalid_argument("subband");
+  if (resolution < 0 || resolution > levels || (band == 0) != (resolution == 0))
+    throw std::invalid_argument("no such subband");
+  if (levels == 0) return 0;
+
+  // G of the LL band for each level count, and of HL, LH and HH by level
+  static std::array<std::array<int, 4>, kEnergyLevels + 1> table{};
+  static bool ready = false;
+  if (!ready) {
+    for (int level = 1; level <= kEnergyLevels; ++level) {
+      for (int b = 0; b < 4; ++b) {
+        const double energy = synthesis_energy(level, b == 0 ? 0 : 1, static_cast<Band>(b));
+        table[static_cast<size_t>(level)][static_cast<size_t>(b)] =
+            static_cast<int>(std::lround(256.0 * std::log2(energy)));
+      }
+    }
+    ready = true;
+  }
+  const int level = band == 0 ? levels : levels + 1 - resolution;
+  return table[static_cast<size_t>(level)][static_cast<size_t>(band)];
+}
+
+int64_t subband_weight(bool irreversible, int levels, int resolution, int band, uint16_t step) {
+  if (!irreversible) return 0;
+  const int gain = band == 0 ? 0 : band == 3 ? 2 : 1;
+  const int exponent = step >> 11;
+  const int mantissa = step & 0x7ff;
+  return subband_energy_log2(levels, resolution, band) + 512 * (gain - exponent) + 2 * table_entry(mantissa >> 6);
+}
+
+int64_t rdest_subband_weight(const RdestFrame& frame, unsigned resolution, unsigned band) {
+  const unsigned subband = resolution == 0 ? 0 : 3 * (resolution - 1) + band;
+  return subband_weight(frame.irreversible, static_cast<int>(frame.levels), static_cast<int>(resolution),
+                        static_cast<int>(band), frame.qstep[subband & 15]);
+}
 
 int log2_domain(uint64_t x) {
   if (x == 0) throw std::invalid_argument("L(0)");
@@ -84,15 +146,7 @@ std::vector<RateGroup> hull_groups(const RateBlock& block, int layers, int64_t i
       const int64_t dl_j = length[j] - length[current];
       const __int128 dd_best = distortion[best] - distortion[current];
       const __int128 dd_j = distortion[j] - distortion[current];
-      bool better;
-      if (dl_j == 0) {
-        better = true;
-      } else if (dl_best == 0) {
-        better = false;
-      } else {
-        better = dd_j * dl_best >= dd_best * dl_j;
-      }
-      if (better) best = j;
+      if (dd_j * dl_best >= dd_best * dl_j) best = j;
     }
 
     RateGroup group;
@@ -106,7 +160,8 @@ std::vector<RateGroup> hull_groups(const RateBlock& block, int layers, int64_t i
       group.slope = kLowestSlope;
     } else {
       const uint64_t clamped = gain > static_cast<__int128>(UINT64_MAX) ? UINT64_MAX : static_cast<uint64_t>(gain);
-      group.slope = log2_domain(clamped) - log2_domain(static_cast<uint64_t>(spent));
+      const int64_t slope = int64_t{log2_domain(clamped)} - log2_domain(static_cast<uint64_t>(spent)) + block.weight;
+      group.slope = static_cast<int>(std::clamp<int64_t>(slope, -kHighestSlope, kHighestSlope));
     }
     // L rounds each side, so a later hull group can come out a few steps steeper than the one
     // before it; the running minimum keeps every block's kept groups a prefix in bin order
@@ -165,11 +220,12 @@ RateResult allot_frame(const std::vector<RateBlock>& blocks, int64_t budget, int
     }
   }
 
-  // the cut bin in geometric block order while the allotment lasts
+  // the cut bin in frame order; a group that does not fit is skipped, which also stops
+  // its block, because the block's later groups no longer start at its kept count
   for (const RateGroup& group : result.groups) {
     if (slope_bin(group.slope) != result.cut_bin) continue;
-    if (used + group.cost > result.allotment) break;
-    if (result.kept[static_cast<size_t>(group.block)] != group.first_pass) break;
+    if (used + group.cost > result.allotment) continue;
+    if (result.kept[static_cast<size_t>(group.block)] != group.first_pass) continue;
     result.kept[static_cast<size_t>(group.block)] = group.end_pass;
     used += group.cost;
   }

@@ -4,6 +4,8 @@
 #include <cstdint>
 #include <vector>
 
+#include "fj_model_rdest.h"
+
 namespace fj::model {
 
 // Costs are counted in sevenths of a byte, so a header bit costs one unit even where
@@ -25,10 +27,25 @@ struct RatePass {
   int plane = 0;
 };
 
+// G of the subband weights, round(256 log2 E) for the energy E of the band's synthesis
+// basis under the double-precision inverse 9/7. Band 0 to 3 is LL, HL, LH, HH; resolution
+// r lies at level levels + 1 - r. Zero with zero levels.
+int subband_energy_log2(int levels, int resolution, int band);
+
+// W = G + 512 (g - e) + 2 T[u >> 6] for the subband's step field; 0 in the reversible path
+int64_t subband_weight(bool irreversible, int levels, int resolution, int band, uint16_t step);
+
+// W of a subband for a frame as fj_rdest takes it from the frame context
+int64_t rdest_subband_weight(const RdestFrame& frame, unsigned resolution, unsigned band);
+
+// Group slopes are held within this range; -32768 stands for no gain
+constexpr int kHighestSlope = 32767;
+
 struct RateBlock {
   int zero_planes = 0;
   int tree_levels = 0;  // of its precinct band's tag trees
   bool first_of_precinct = false;
+  int64_t weight = 0;            // W of the block's subband
   std::vector<RatePass> passes;  // every coded pass, in order
 };
 

@@ -76,6 +76,7 @@ RdestFrame rdest_frame_from_context(const uint32_t* words) {
   frame.mct = format >> 8 & 3u;
   frame.irreversible = format >> 12 & 1u;
   frame.layers = (format >> 24 & 3u) + 1;
+  frame.levels = format >> 16 & 7u;
   frame.guard = words[7] & 7u;
   frame.budget = words[8];
   frame.load_value = static_cast<int16_t>(words[9] & 0xffffu);
@@ -123,12 +124,13 @@ std::array<unsigned, kRdestLayers> rdest_layer_planes(const RdestFrame& frame, i
     if (!frame.irreversible) {
       k = n;
     } else {
+      // down to the lowest plane that reaches the threshold, so a low plane between two
+      // that reach it is taken as well
       const int64_t limit = rdest_layer_threshold(frame, threshold, l);
       for (int p = static_cast<int>(n) - 1; p >= 0; --p) {
         const int64_t base = rdest_plane_slope(block.stats, static_cast<unsigned>(p));
         const int64_t slope = base == kRdestLowestSlope ? kRdestLowestSlope : base + weight;
-        if (slope < limit) break;
-        ++k;
+        if (slope >= limit) k = n - static_cast<unsigned>(p);
       }
     }
     planes[l] = std::max(k, before);
@@ -211,8 +213,7 @@ bool rdest_weight_range(const RdestFrame& frame, int16_t threshold, const RdestB
 
 int64_t rdest_update(uint32_t coded_bytes, uint32_t budget) {
   const uint64_t target = static_cast<uint64_t>(budget) + budget / 32;
-  const int64_t difference = rdest_log2(coded_bytes) - rdest_log2(target);
-  return difference >> 1;
+  return rdest_log2(coded_bytes) - rdest_log2(target);
 }
 
 int16_t rdest_saturate(int64_t value) {

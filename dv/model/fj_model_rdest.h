@@ -43,6 +43,7 @@ int64_t rdest_plane_slope(const RdestStats& stats, unsigned plane);
 struct RdestFrame {
   bool irreversible = false;
   unsigned layers = 1;  // 1 to 4
+  unsigned levels = 5;  // CFG_FORMAT.LEVELS
   unsigned depth = 8;
   unsigned mct = 0;
   unsigned guard = 2;

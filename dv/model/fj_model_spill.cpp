@@ -1,6 +1,7 @@
 // Coefficient area layout of a tile
 #include "fj_model_spill.h"
 
+#include <algorithm>
 #include <cstdlib>
 #include <stdexcept>
 
@@ -14,6 +15,46 @@ size_t group_byte(int bit) {
 }
 
 }  // namespace
+
+int quantizer_subband(int resolution, Band band) {
+  return resolution == 0 ? 0 : 3 * (resolution - 1) + static_cast<int>(band);
+}
+
+int quantizer_gain(Band band) {
+  switch (band) {
+    case Band::LL: return 0;
+    case Band::HL:
+    case Band::LH: return 1;
+    case Band::HH: return 2;
+  }
+  return 0;
+}
+
+uint32_t quantizer_reciprocal(uint16_t step) {
+  const uint64_t mantissa = step & kStepMantissaMask;
+  return static_cast<uint32_t>((uint64_t{1} << 35) / (2048 + mantissa));
+}
+
+int quantizer_planes(uint16_t step, int guard) {
+  const int max_planes = guard + (step >> kStepExponentShift) - 1;
+  return std::clamp(max_planes, 0, 16);
+}
+
+int32_t quantize_irreversible(int32_t word, uint16_t step, int gain, int guard, bool* clipped) {
+  if (gain < 0 || gain > 2) throw std::invalid_argument("band gain");
+  if (word < -(int32_t{1} << 17) || word >= (int32_t{1} << 17)) throw std::invalid_argument("coefficient beyond 18 bits");
+  const int exponent = step >> kStepExponentShift;
+  const int shift = 38 + gain - exponent;
+  const uint64_t magnitude = static_cast<uint64_t>(std::llabs(static_cast<long long>(word)));
+  uint64_t quotient = (magnitude * quantizer_reciprocal(step)) >> shift;
+
+  const uint64_t limit = uint64_t{1} << quantizer_planes(step, guard);
+  const bool over = quotient >= limit;
+  if (over) quotient = limit - 1;
+  if (clipped != nullptr) *clipped = over;
+  const int32_t value = static_cast<int32_t>(quotient);
+  return word < 0 ? -value : value;
+}
 
 int64_t region_bytes(int block_log2) {
   const int64_t coefficients = int64_t{1} << (2 * block_log2);

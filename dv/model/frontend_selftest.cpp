@@ -2,7 +2,6 @@
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
-#include <exception>
 #include <fstream>
 #include <random>
 #include <string>
@@ -12,21 +11,13 @@
 #include "fj_model_frame.h"
 #include "fj_model_ingest.h"
 #include "fj_model_spill.h"
+#include "fj_selftest.h"
 
 using namespace fj::model;
 
 namespace {
 
-int failures = 0;
-int checks = 0;
-
-void check(bool condition, const std::string& what) {
-  ++checks;
-  if (!condition) {
-    ++failures;
-    if (failures <= 20) std::printf("ERROR: %s\n", what.c_str());
-  }
-}
+using selftest::check;
 
 std::string rect_text(const Rect& rect) {
   return "[" + std::to_string(rect.x0) + "," + std::to_string(rect.x1) + ")x[" + std::to_string(rect.y0) + "," +
@@ -162,6 +153,97 @@ void check_ict(std::mt19937_64& rng) {
   check(worst < 0.5, "ICT round trip within 0.5 at 12 bits (worst " + std::to_string(worst) + ")");
   const RealPixel grey = forward_ict(RealPixel{100.0, 100.0, 100.0});
   check(std::fabs(grey.c0 - 100.0) < 1e-9 && std::fabs(grey.c1) < 1e-3 && std::fabs(grey.c2) < 1e-3, "ICT of grey");
+}
+
+// Fixed-point ICT against the real one on the 22-bit grid. The 14-bit constants differ from
+// the standard's by up to 2.5e-5, which bounds the error together with the rounding.
+void check_ict_fixed(std::mt19937_64& rng) {
+  const double real[3][3] = {{0.299, 0.587, 0.114}, {-0.16875, -0.33126, 0.5}, {0.5, -0.41869, -0.08131}};
+  for (int bits = 8; bits <= 12; ++bits) {
+    const int32_t half = int32_t{1} << (bits - 1);
+    std::uniform_int_distribution<int32_t> value(-half, half - 1);
+    const Rect area{0, 0, 64, 16};
+    SampleArray c[3] = {SampleArray(area), SampleArray(area), SampleArray(area)};
+    for (SampleArray& component : c)
+      for (int32_t& sample : component.values) sample = value(rng);
+    c[0].values[0] = c[1].values[0] = c[2].values[0] = -half;
+    c[0].values[1] = c[1].values[1] = c[2].values[1] = half - 1;
+    const SampleArray rgb[3] = {c[0], c[1], c[2]};
+    forward_ict_fixed(c[0], c[1], c[2], bits);
+
+    const double scale = std::ldexp(1.0, kIrreversibleScaleBits - bits);
+    bool within = true;
+    bool grey = c[1].values[0] == 0 && c[2].values[0] == 0 && c[0].values[0] == -half * int32_t(scale);
+    for (int row = 0; row < 3; ++row) {
+      double bound = 0.5;
+      for (int column = 0; column < 3; ++column)
+        bound += std::fabs(kIctMatrix[row][column] / 16384.0 - real[row][column]) * half * scale;
+      for (size_t i = 0; i < rgb[0].values.size(); ++i) {
+        double expected = 0.0;
+        for (int column = 0; column < 3; ++column) expected += real[row][column] * rgb[column].values[i];
+        within = within && std::fabs(c[row].values[i] - expected * scale) <= bound;
+      }
+    }
+    check(within, "fixed ICT within its bound of the real ICT at " + std::to_string(bits) + " bits");
+    check(grey, "fixed ICT of grey at " + std::to_string(bits) + " bits");
+  }
+}
+
+// Every committed frame through ingest, the 9/7 and the quantizer, then spilled and read back
+void check_frames_97(std::mt19937_64& rng, const std::string& folder) {
+  const std::vector<std::string> names = list_test_frames(folder);
+  std::uniform_int_distribution<int> exponent(8, 14);
+  int count = 0;
+  for (size_t index = 0; index < names.size(); index += 3) {
+    Frame frame = load_test_frame(folder, names[index]);
+    const ImageGeometry& image = frame.geometry;
+    const bool full_resolution = image.components.size() == 3 && image.components[1].xr == 1;
+    CodingParams coding;
+    coding.levels = static_cast<int>(index % 6);
+    coding.block_log2 = index % 2 ? 5 : 6;
+    const ColourTransform transform = full_resolution ? ColourTransform::Irreversible : ColourTransform::None;
+    const uint16_t step = static_cast<uint16_t>(exponent(rng) << 11 | 0x155);
+    const TileGeometry tile = tile_geometry(image, coding, 0);
+    const std::vector<SampleArray> samples = ingest_tile(frame, tile, transform, Filter::Irreversible97);
+
+    std::vector<Decomposition> decompositions;
+    bool in_range = true;
+    for (const SampleArray& component : samples) {
+      for (int32_t value : component.values) in_range = in_range && value >= -(1 << 21) && value < (1 << 21);
+      decompositions.push_back(forward_97(component, coding.levels));
+    }
+    check(in_range, names[index] + ": 9/7 input words within 22 bits");
+
+    // quantize in place, then spill
+    int64_t clipped = 0;
+    for (Decomposition& decomposition : decompositions) {
+      for (SubbandCoefficients& subband : decomposition.subbands) {
+        const int gain = quantizer_gain(subband.band);
+        for (int32_t& value : subband.values.values) {
+          bool clip = false;
+          const int32_t word = value;
+          value = quantize_irreversible(word, step, gain, 2, &clip);
+          clipped += clip ? 1 : 0;
+          in_range = in_range && (value == 0 || (value < 0) == (word < 0));
+        }
+      }
+    }
+    check(in_range, names[index] + ": quantized signs");
+    const CoefficientArea area = spill_tile(tile, decompositions);
+    check(area.clipped == 0, names[index] + ": quantized magnitudes within 16 bits");
+    bool spill_right = true;
+    for (const CodeBlock& block : tile.blocks) {
+      const std::vector<int32_t> values = read_back_block(area, tile, block);
+      const SubbandCoefficients& subband =
+          find_subband(decompositions[static_cast<size_t>(block.component)], block.resolution, block.band);
+      size_t k = 0;
+      for (int64_t y = block.area.y0; y < block.area.y1; ++y)
+        for (int64_t x = block.area.x0; x < block.area.x1; ++x) spill_right = spill_right && values[k++] == subband.values.at(x, y);
+    }
+    check(spill_right, names[index] + ": 9/7 spill round trip");
+    ++count;
+  }
+  std::printf("frames: %d through ingest, 9/7, quantizer and spill\n", count);
 }
 
 // Tile grids with offsets and subsampling
@@ -437,24 +519,10 @@ void check_frames(std::mt19937_64& rng) {
   std::printf("frames: %zu through ingest, 5/3 and spill\n", names.size());
 }
 
-unsigned long parse_seed(int argc, char** argv) {
-  for (int i = 1; i < argc; ++i) {
-    std::string argument = argv[i];
-    for (const std::string prefix : {"--seed=", "+seed=", "seed="}) {
-      if (argument.rfind(prefix, 0) == 0) return std::stoul(argument.substr(prefix.size()));
-    }
-    if (argument == "--seed" && i + 1 < argc) return std::stoul(argv[i + 1]);
-    if (!argument.empty() && argument.find_first_not_of("0123456789") == std::string::npos) return std::stoul(argument);
-  }
-  return 1;
-}
-
 }  // namespace
 
 int main(int argc, char** argv) {
-  unsigned long seed = 1;
-  try {
-    seed = parse_seed(argc, argv);
+  return selftest::run("frontend_selftest", argc, argv, [](unsigned long seed) {
     std::mt19937_64 rng(seed);
     check_53_vectors();
     check_rct(rng);
@@ -465,18 +533,7 @@ int main(int argc, char** argv) {
     check_53_large(rng);
     check_53_reconstruction(rng);
     check_frames(rng);
-  } catch (const std::exception& error) {
-    std::printf("ERROR: exception: %s\n", error.what());
-    std::printf("FAIL frontend_selftest seed=%lu\n", seed);
-    return 1;
-  }
-
-  if (failures > 0) {
-    std::printf("ERROR: %d of %d checks failed\n", failures, checks);
-    std::printf("FAIL frontend_selftest seed=%lu\n", seed);
-    return 1;
-  }
-  std::printf("%d checks\n", checks);
-  std::printf("PASS frontend_selftest seed=%lu\n", seed);
-  return 0;
+    check_ict_fixed(rng);
+    check_frames_97(rng, frames_folder());
+  });
 }
