@@ -1,14 +1,16 @@
 // Per-frame budget enforcement. Once every block of a frame is coded, we read
-// the frame context, walk the frame's blocks and read their records twice.
-// The first read builds each block's convex hull and a cost histogram over
-// the slope bins, which together with the fixed costs gives the allotment,
-// the frame's status and the cut bin. The second read rebuilds the hulls,
+// the frame context, form the weight of every subband from the step words,
+// walk the frame's blocks and read their records twice. The first read
+// builds each block's convex hull and a cost histogram over the slope bins,
+// which together with the fixed costs gives the allotment, the frame's
+// status and the cut bin. The second read rebuilds the hulls,
 // keeps the groups above the cut bin and fills the cut bin in frame order,
 // and sends the kept pass count of every block to the packet builder.
 module fj_rate
   import fj_pkg::*;
   import fj_regs_pkg::*;
   import fj_rate_pkg::*;
+  import fj_weight_pkg::*;
 (
     input logic               clk,
     input logic               rst_n,
@@ -22,8 +24,9 @@ module fj_rate
           fj_stream_if.mon    completion
 );
 
-  localparam int unsigned NumReadWords = 9;
-  localparam int unsigned ReadIndexW = 4;
+  localparam int unsigned NumReadWords = 17;
+  localparam int unsigned ReadIndexW = 5;
+  localparam int unsigned FirstStepRead = 9;
   localparam int unsigned KeepDepth = 16;
   localparam int unsigned RemainingHighW = AllotW - 32;
   localparam int unsigned KeepCountW = $clog2(KeepDepth + 1);
@@ -77,6 +80,9 @@ module fj_rate
   logic            [       MaxLevels:0][7:0] precincts_q;
   logic            [              31:0]      budget_q;
   logic            [              31:0]      sequence_q;
+  step_table_t                               steps_q;
+  weight_table_t                             weights_q;
+  logic            [               2:0]      step_index;
 
   // Decoded configuration
   format_e                                   format;
@@ -84,6 +90,8 @@ module fj_rate
   logic            [        LevelW-1:0]      levels;
   logic                                      block_32;
   logic            [        LayerW-1:0]      layers_m1;
+  order_e                                    order;
+  logic                                      tile_parts;
   logic                                      precincts_coded;
 
   // Walk and reads
@@ -93,7 +101,7 @@ module fj_rate
   rate_block_t                               walk_block;
   logic            [         CostW-1:0]      empty_units;
   logic            [              31:0]      precinct_count;
-  logic            [    TileIndexW-1:0]      tile_count;
+  logic            [    PartCountW-1:0]      part_count;
   logic                                      item_valid;
   logic                                      item_ready;
   pass_item_t                                item;
@@ -152,10 +160,8 @@ module fj_rate
   logic            [          BinW-1:0]      cut_bin_q;
   logic            [RemainingHighW-1:0]      remaining_high_q;
   logic            [              31:0]      remaining_low_q;
-  logic                                      stopped_q;
   logic            [         PassW-1:0]      kept_q;
   logic            [         PassW-1:0]      kept_next;
-  logic                                      stop_next;
   logic                                      fill_next;
   logic            [              32:0]      fill_low;
   logic signed     [        AllotW-1:0]      remaining_start;
@@ -256,7 +262,7 @@ module fj_rate
           if (frame_decided.ready) state_q <= status_q == STATUS_OK ? T_READ2 : T_FEEDBACK;
         end
         T_READ2: if (frame_end) state_q <= T_KEPT;
-        T_KEPT: state_q <= T_DIVIDEND;
+        T_KEPT: if (high_half_q) state_q <= T_DIVIDEND;
         T_DIVIDEND: state_q <= T_DIVIDE;
         T_DIVIDE: if (divide_step_q == DivideStepW'(DivideW)) state_q <= T_FEEDBACK;
         T_FEEDBACK: if (formed_taken) state_q <= T_IDLE;
@@ -284,15 +290,16 @@ module fj_rate
   // Frame-context reads
   function automatic logic [ContextWordW-1:0] read_word(input logic [ReadIndexW-1:0] index);
     case (index)
-      4'd0:    read_word = FcFormat;
-      4'd1:    read_word = FcFrameSize;
-      4'd2:    read_word = FcTileSize;
-      4'd3:    read_word = FcImageOffset;
-      4'd4:    read_word = FcTileOffset;
-      4'd5:    read_word = FcPrecinct0;
-      4'd6:    read_word = FcPrecinct1;
-      4'd7:    read_word = FcBudget;
-      default: read_word = FcSeq;
+      5'd0:    read_word = FcFormat;
+      5'd1:    read_word = FcFrameSize;
+      5'd2:    read_word = FcTileSize;
+      5'd3:    read_word = FcImageOffset;
+      5'd4:    read_word = FcTileOffset;
+      5'd5:    read_word = FcPrecinct0;
+      5'd6:    read_word = FcPrecinct1;
+      5'd7:    read_word = FcBudget;
+      5'd8:    read_word = FcSeq;
+      default: read_word = FcQstep0 + ContextWordW'(index - ReadIndexW'(FirstStepRead));
     endcase
   endfunction
 
@@ -314,28 +321,55 @@ module fj_rate
   always_ff @(posedge clk) begin
     if (state_q == T_CONTEXT && ctx_rd.rsp_valid) begin
       case (receive_q)
-        4'd0: format_word_q <= ctx_rd.rsp_data;
-        4'd1: begin
+        5'd0: format_word_q <= ctx_rd.rsp_data;
+        5'd1: begin
           frame_width_q  <= ctx_rd.rsp_data[RegCfgFrameSizeWidthLsb+:CoordW];
           frame_height_q <= ctx_rd.rsp_data[RegCfgFrameSizeHeightLsb+:CoordW];
         end
-        4'd2: begin
+        5'd2: begin
           tile_width_q  <= ctx_rd.rsp_data[RegCfgTileSizeWidthLsb+:TileWidthW];
           tile_height_q <= ctx_rd.rsp_data[RegCfgTileSizeHeightLsb+:TileHeightW];
         end
-        4'd3: begin
+        5'd3: begin
           image_x_q <= ctx_rd.rsp_data[RegCfgImageOffsetXLsb+:12];
           image_y_q <= ctx_rd.rsp_data[RegCfgImageOffsetYLsb+:12];
         end
-        4'd4: begin
+        5'd4: begin
           tile_x_q <= ctx_rd.rsp_data[RegCfgTileOffsetXLsb+:12];
           tile_y_q <= ctx_rd.rsp_data[RegCfgTileOffsetYLsb+:12];
         end
-        4'd5: precincts_q[3:0] <= ctx_rd.rsp_data;
-        4'd6: precincts_q[MaxLevels:4] <= ctx_rd.rsp_data[15:0];
-        4'd7: budget_q <= ctx_rd.rsp_data;
-        default: sequence_q <= ctx_rd.rsp_data;
+        5'd5: precincts_q[3:0] <= ctx_rd.rsp_data;
+        5'd6: precincts_q[MaxLevels:4] <= ctx_rd.rsp_data[15:0];
+        5'd7: budget_q <= ctx_rd.rsp_data;
+        5'd8: sequence_q <= ctx_rd.rsp_data;
+        default: begin
+          steps_q[2*StepKeepW*step_index+:StepKeepW] <= {
+            ctx_rd.rsp_data[StepW-1-:StepExponentW], ctx_rd.rsp_data[StepMantissaW-1-:5]
+          };
+          steps_q[(2*step_index+1)*StepKeepW+:StepKeepW] <= {
+            ctx_rd.rsp_data[2*StepW-1-:StepExponentW], ctx_rd.rsp_data[StepW+StepMantissaW-1-:5]
+          };
+        end
       endcase
+    end
+  end
+
+  assign step_index = 3'(receive_q - ReadIndexW'(FirstStepRead));
+
+  // Subband weights, formed once the step words are in. The reversible path
+  // leaves every weight at zero.
+  for (genvar b = 0; b < NumSubbands; b++) begin : g_weight
+    localparam logic [1:0] BandGain = b == 0 ? 2'd0 : (b % 3 == 0 ? 2'd2 : 2'd1);
+
+    always_ff @(posedge clk) begin
+      if (state_q == T_SETUP) begin
+        if (filter == FILTER_53) begin
+          weights_q[b] <= '0;
+        end else begin
+          weights_q[b] <= subband_energy(levels, SubbandW'(b)) +
+              step_weight(BandGain, steps_q[StepKeepW*b+:StepKeepW]);
+        end
+      end
     end
   end
 
@@ -344,6 +378,8 @@ module fj_rate
   assign levels    = format_word_q[RegCfgFormatLevelsLsb+:RegCfgFormatLevelsWidth];
   assign block_32  = format_word_q[RegCfgFormatBlock32Lsb];
   assign layers_m1 = format_word_q[RegCfgFormatLayersM1Lsb+:RegCfgFormatLayersM1Width];
+  assign order = order_e'(format_word_q[RegCfgFormatOrderLsb+:RegCfgFormatOrderWidth]);
+  assign tile_parts = format_word_q[RegCfgFormatTilePartsLsb];
 
   always_comb begin
     precincts_coded = 1'b0;
@@ -366,6 +402,8 @@ module fj_rate
       .levels        (levels),
       .block_32      (block_32),
       .layers_m1     (layers_m1),
+      .order         (order),
+      .tile_parts    (tile_parts),
       .precincts     (precincts_q),
       .frame_width   (frame_width_q),
       .frame_height  (frame_height_q),
@@ -381,7 +419,7 @@ module fj_rate
       .block         (walk_block),
       .empty_units   (empty_units),
       .precinct_count(precinct_count),
-      .tile_count    (tile_count)
+      .part_count    (part_count)
   );
 
   fj_rate_reader u_reader (
@@ -408,6 +446,7 @@ module fj_rate
       .item_ready (item_ready),
       .item       (item),
       .layers_m1  (layers_m1),
+      .weights    (weights_q),
       .hist_mode  (state_q == T_READ1),
       .walk_allow (walk_allow),
       .group_valid(group_valid),
@@ -465,14 +504,15 @@ module fj_rate
       .above    (cut_above)
   );
 
-  // Fixed costs: SOC, SIZ, COD and QCD, EOC, SOT and SOD per tile, and one
-  // byte per packet. The fixed sum, the margin and the allotment take two
+  // Fixed costs: SOC, SIZ, COD and QCD, EOC, SOT and SOD per tile-part, and
+  // one byte per packet. The fixed sum, the margin and the allotment take two
   // cycles each, the low parts and their carries first.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       high_half_q <= 1'b0;
     end else begin
-      high_half_q <= (state_q == T_FIXED || state_q == T_MARGIN || state_q == T_ALLOT) && !high_half_q;
+      high_half_q <= (state_q == T_FIXED || state_q == T_MARGIN || state_q == T_ALLOT ||
+          state_q == T_KEPT) && !high_half_q;
     end
   end
 
@@ -488,7 +528,7 @@ module fj_rate
           (precincts_coded ? BytesW'(levels) + BytesW'(1) : '0) +
           (BytesW'(levels) * BytesW'(3) + BytesW'(1)) * (filter == FILTER_53 ? BytesW'(1) : BytesW'(2));
       packets_q <= BytesW'(precinct_count) * (BytesW'(layers_m1) + BytesW'(1));
-      tile_bytes_q <= BytesW'(tile_count) * BytesW'(14);
+      tile_bytes_q <= BytesW'(part_count) * BytesW'(14);
     end
     if (state_q == T_FIXED && !high_half_q) begin
       fixed_q[LowW-1:0] <= fixed_low[LowW-1:0];
@@ -531,29 +571,26 @@ module fj_rate
 
   assign search = state_q == T_CHECK && !frame_q.poisoned && !error_q && allotment_q >= 0 && trimmed;
 
-  // Second read: groups above the cut bin, then the cut bin in frame order
-  // while the allotment lasts. Bins never rise along a block, so one walk
-  // meets the groups above the cut bin first and the cut bin's after them.
+  // Second read: groups above the cut bin, then the groups of the cut bin in
+  // frame order that fit what is left of the allotment and follow their
+  // block's kept passes. Bins never rise along a block, so one walk meets the
+  // groups above the cut bin first and the cut bin's after them.
   // What is left of the allotment is kept as a high part and 32 low bits,
   // so a fill needs only a 32-bit subtract and a borrow.
   assign fill_low = {1'b0, remaining_low_q} - 33'(group.cost);
 
   always_comb begin
     kept_next = kept_q;
-    stop_next = stopped_q;
     fill_next = 1'b0;
     if (!trimmed_q) begin
       kept_next = info_passes;
     end else if (group_valid && group_has) begin
       if (group.bin > cut_bin_q) begin
         kept_next = group.end_pass;
-      end else if (group.bin == cut_bin_q && !stopped_q) begin
-        if ((fill_low[32] && remaining_high_q == '0) || kept_q != group.first_pass) begin
-          stop_next = 1'b1;
-        end else begin
-          kept_next = group.end_pass;
-          fill_next = 1'b1;
-        end
+      end else if (group.bin == cut_bin_q && !(fill_low[32] && remaining_high_q == '0) &&
+                   kept_q == group.first_pass) begin
+        kept_next = group.end_pass;
+        fill_next = 1'b1;
       end
     end
   end
@@ -577,13 +614,8 @@ module fj_rate
   end
 
   always_ff @(posedge clk) begin
-    if (state_q == T_DECIDE) begin
-      kept_q    <= '0;
-      stopped_q <= 1'b0;
-    end else if (state_q == T_READ2 && group_valid) begin
-      kept_q    <= group_final ? '0 : kept_next;
-      stopped_q <= stop_next;
-    end
+    if (state_q == T_DECIDE) kept_q <= '0;
+    else if (state_q == T_READ2 && group_valid) kept_q <= group_final ? '0 : kept_next;
   end
 
   // Decision
@@ -649,18 +681,20 @@ module fj_rate
   assign remainder_shift = {remainder_q[2:0], dividend_q[DivideW-1]};
 
   // The kept units (allotment less what is left) and the dividend are formed
-  // over three cycles, each with one carry chain of about 20 bits
+  // over three cycles, each with one carry chain of about 20 bits. They start
+  // a cycle after the second read, because the frame's last group can still
+  // take from what is left in the read's last cycle.
   assign kept_low = (LowW + 1)'(allotment_q[LowW-1:0]) - (LowW + 1)'(remaining_low_q[LowW-1:0]);
   assign dividend_low = (LowW + 2)'(empty_units[LowW-1:0]) + (LowW + 2)'(kept_low_q) +
       (LowW + 2)'(UnitsPerByte - 1);
 
   always_ff @(posedge clk) begin
-    if (state_q == T_READ2) begin
+    if (state_q == T_KEPT && !high_half_q) begin
       kept_low_q      <= kept_low[LowW-1:0];
       kept_borrow_q   <= kept_low[LowW];
       remaining_top_q <= {remaining_high_q, remaining_low_q[31:LowW]};
     end
-    if (state_q == T_KEPT) begin
+    if (state_q == T_KEPT && high_half_q) begin
       kept_high_q      <= allotment_q[AllotW-1:LowW] - remaining_top_q - AllotHighW'(kept_borrow_q);
       dividend_carry_q <= dividend_low[LowW+1:LowW];
     end
@@ -671,7 +705,7 @@ module fj_rate
       quotient_q <= '0;
       remainder_q <= '0;
       divide_step_q <= '0;
-    end else if (state_q == T_KEPT) begin
+    end else if (state_q == T_KEPT && high_half_q) begin
       dividend_q[LowW-1:0] <= dividend_low[LowW-1:0];
     end else if (state_q == T_DIVIDEND) begin
       dividend_q[DivideW-1:LowW] <= DivideHighW'(empty_units[CostW-1:LowW]) +

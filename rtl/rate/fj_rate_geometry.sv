@@ -4,7 +4,8 @@
 // record address, the levels of its precinct band's tag trees and whether it
 // is the first block of its precinct. One block leaves per cycle inside a
 // precinct band, and a few cycles go to each precinct and resolution. The
-// walk also sums the frame's empty-block header units and precincts.
+// walk also sums the frame's empty-block header units, precincts and
+// tile-parts.
 module fj_rate_geometry
   import fj_pkg::*;
   import fj_rate_pkg::*;
@@ -18,6 +19,8 @@ module fj_rate_geometry
     input logic    [     LevelW-1:0]      levels,
     input logic                           block_32,
     input logic    [     LayerW-1:0]      layers_m1,
+    input order_e                         order,
+    input logic                           tile_parts,
     input logic    [    MaxLevels:0][7:0] precincts,
     input logic    [     CoordW-1:0]      frame_width,
     input logic    [     CoordW-1:0]      frame_height,
@@ -37,12 +40,13 @@ module fj_rate_geometry
     // Totals, valid once the walk has given out its last block
     output logic [     CostW-1:0] empty_units,
     output logic [          31:0] precinct_count,
-    output logic [TileIndexW-1:0] tile_count
+    output logic [PartCountW-1:0] part_count
 );
 
   localparam int unsigned GeoW = 17;
   localparam int unsigned CountW = 13;
   localparam int unsigned LowW = 20;
+  localparam int unsigned PrecinctLowW = 16;
 
   typedef enum logic [3:0] {
     G_IDLE,
@@ -138,6 +142,7 @@ module fj_rate_geometry
   logic            [     CountW-1:0]           columns_q;
   logic            [     CountW-1:0]           rows_q;
   logic            [      TreeW-1:0]           tree_q;
+  logic            [   SubbandW-1:0]           subband_q;
   logic                                        first_band_q;
   logic                                        band_filled;
 
@@ -154,6 +159,7 @@ module fj_rate_geometry
   addr_t                                       per_block;
   logic            [      CostW-1:0]           empty_q;
   logic            [           31:0]           precinct_q;
+  logic                                        precinct_carry_q;
   logic            [    HeaderW-1:0]           block_units;
   logic            [    HeaderW-1:0]           units_q;
   logic                                        units_valid_q;
@@ -330,21 +336,29 @@ module fj_rate_geometry
     end
   end
 
-  // Precinct grid of the resolution (Annex B.6)
-  logic [GeoW-1:0] grid_px1;
-  logic [GeoW-1:0] grid_py1;
+  // Precinct grid of the resolution (Annex B.6). The rounded-up end is the
+  // shifted end plus one when bits are shifted out, which keeps one carry
+  // chain in the cycle.
+  logic [GeoW-1:0] low_mask_x;
+  logic [GeoW-1:0] low_mask_y;
+  logic            spill_x;
+  logic            spill_y;
   logic            resolution_filled;
 
-  assign grid_px1 = (trx1_q + (GeoW'(1) << ppx_q) - 1'b1) >> ppx_q;
-  assign grid_py1 = (try1_q + (GeoW'(1) << ppy_q) - 1'b1) >> ppy_q;
+  assign low_mask_x = (GeoW'(1) << ppx_q) - 1'b1;
+  assign low_mask_y = (GeoW'(1) << ppy_q) - 1'b1;
+  assign spill_x = (trx1_q & low_mask_x) != '0;
+  assign spill_y = (try1_q & low_mask_y) != '0;
   assign resolution_filled = trx0_q < trx1_q && try0_q < try1_q;
 
   always_ff @(posedge clk) begin
     if (state_q == G_GRID) begin
-      px0_q  <= trx0_q >> ppx_q;
-      py0_q  <= try0_q >> ppy_q;
-      wide_q <= resolution_filled ? CountW'(grid_px1 - (trx0_q >> ppx_q)) : '0;
-      high_q <= resolution_filled ? CountW'(grid_py1 - (try0_q >> ppy_q)) : '0;
+      px0_q <= trx0_q >> ppx_q;
+      py0_q <= try0_q >> ppy_q;
+      wide_q <= resolution_filled ? CountW'(trx1_q >> ppx_q) - CountW'(trx0_q >> ppx_q) +
+          CountW'(spill_x) : '0;
+      high_q <= resolution_filled ? CountW'(try1_q >> ppy_q) - CountW'(try0_q >> ppy_q) +
+          CountW'(spill_y) : '0;
     end
   end
 
@@ -428,9 +442,18 @@ module fj_rate_geometry
   assign rows = CountW'(((region_y1 + (GeoW'(1) << ycb_q) - 1'b1) >> ycb_q) - (region_y0 >> ycb_q));
   assign side = columns_q > rows_q ? columns_q : rows_q;
 
-  // The tag-tree levels take their own cycle after the block counts
+  // The tag-tree levels take their own cycle after the block counts, and so
+  // does the band's subband index
+  logic [SubbandW-1:0] resolution_less_one;
+
+  assign resolution_less_one = SubbandW'(resolution_q - 1'b1);
+
   always_ff @(posedge clk) begin
-    if (state_q == G_TREE) tree_q <= tree_levels(side);
+    if (state_q == G_TREE) begin
+      tree_q <= tree_levels(side);
+      if (resolution_q == '0) subband_q <= '0;
+      else subband_q <= (resolution_less_one << 1) + resolution_less_one + SubbandW'(band_q) + 1'b1;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -480,6 +503,7 @@ module fj_rate_geometry
       hold_q.tile_index        <= tile_index_q;
       hold_q.block_index       <= block_index_q;
       hold_q.record_addr       <= tile_base_q + (addr_t'(block_index_q) << 9);
+      hold_q.subband           <= subband_q;
       hold_q.tree_levels       <= tree_q;
       hold_q.first_of_precinct <= first_band_q && bx_q == '0 && by_q == '0;
       hold_q.tile_last         <= 1'b0;
@@ -526,21 +550,80 @@ module fj_rate_geometry
     if (emit) units_q <= block_units;
   end
 
+  // The precinct count is split the same way. Two precincts are at least two
+  // cycles apart, so the late carry never meets the next one.
   always_ff @(posedge clk) begin
     if (start) begin
-      empty_q       <= '0;
-      precinct_q    <= '0;
-      empty_carry_q <= 1'b0;
+      empty_q          <= '0;
+      precinct_q       <= '0;
+      empty_carry_q    <= 1'b0;
+      precinct_carry_q <= 1'b0;
     end else begin
       {empty_carry_q, empty_q[LowW-1:0]} <= (LowW + 1)'(empty_q[LowW-1:0]) +
           (units_valid_q ? (LowW + 1)'(units_q) : '0);
       empty_q[CostW-1:LowW] <= empty_q[CostW-1:LowW] + (CostW - LowW)'(empty_carry_q);
-      if (state_q == G_PRECINCT && band_q == '0) precinct_q <= precinct_q + 1'b1;
+      precinct_carry_q <= 1'b0;
+      if (state_q == G_PRECINCT && band_q == '0) begin
+        {precinct_carry_q, precinct_q[PrecinctLowW-1:0]} <= (PrecinctLowW + 1)'(precinct_q[PrecinctLowW-1:0]) + 1'b1;
+      end
+      precinct_q[31:PrecinctLowW] <= precinct_q[31:PrecinctLowW] + (32 - PrecinctLowW)'(precinct_carry_q);
+    end
+  end
+
+  // Tile-parts. A tile has one for each value of the progression's first
+  // index that has a packet in it (the layer in LRCP, the resolution in RLCP
+  // and RPCL, the component in CPRL), or one in all with PCRL or without
+  // TILE_PARTS. A resolution has packets when its rectangle is not empty.
+  logic                     has_packets;
+  logic                     tile_seen_q;
+  logic [    2**LevelW-1:0] resolution_seen_q;
+  logic [2**ComponentW-1:0] component_seen_q;
+  logic [              2:0] part_step;
+  logic [              2:0] part_step_q;
+  logic [   PartCountW-1:0] part_q;
+
+  assign has_packets = state_q == G_CHECK && wide_q != '0 && high_q != '0;
+
+  always_comb begin
+    part_step = '0;
+    if (has_packets) begin
+      if (!tile_parts || order == ORDER_PCRL) begin
+        part_step = 3'(!tile_seen_q);
+      end else if (order == ORDER_LRCP) begin
+        part_step = tile_seen_q ? '0 : 3'(layers_m1) + 1'b1;
+      end else if (order == ORDER_CPRL) begin
+        part_step = 3'(!component_seen_q[component_q]);
+      end else begin
+        part_step = 3'(!resolution_seen_q[resolution_q]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == G_TILE) begin
+      tile_seen_q       <= 1'b0;
+      resolution_seen_q <= '0;
+      component_seen_q  <= '0;
+    end else if (has_packets) begin
+      tile_seen_q                     <= 1'b1;
+      resolution_seen_q[resolution_q] <= 1'b1;
+      component_seen_q[component_q]   <= 1'b1;
+    end
+  end
+
+  // The count takes each step a cycle late
+  always_ff @(posedge clk) begin
+    if (start) begin
+      part_step_q <= '0;
+      part_q      <= '0;
+    end else begin
+      part_step_q <= part_step;
+      part_q      <= part_q + PartCountW'(part_step_q);
     end
   end
 
   assign empty_units    = empty_q;
   assign precinct_count = precinct_q;
-  assign tile_count     = tile_index_q;
+  assign part_count     = part_q;
 
 endmodule

@@ -6,7 +6,8 @@
 // behind it are dropped and the stack pointer and the next point go back to
 // that test's. Once the block ends and the walk is allowed, the walk gives
 // out every group between neighbouring hull points with its cost and slope
-// bin, and the bins are clamped to a running minimum along the block.
+// bin. The slope takes the weight of the block's subband, and the bins are
+// clamped to a running minimum along the block.
 module fj_rate_hull
   import fj_pkg::*;
   import fj_rate_pkg::*;
@@ -15,9 +16,10 @@ module fj_rate_hull
     input logic rst_n,
 
     // Pass entries and block ends
-    input  logic       item_valid,
-    output logic       item_ready,
-    input  pass_item_t item,
+    input  logic                     item_valid,
+    output logic                     item_ready,
+    input  pass_item_t               item,
+    input  logic       [WeightW-1:0] item_weight,
 
     // Walk settings
     input  logic [LayerW-1:0] layers_m1,
@@ -311,8 +313,13 @@ module fj_rate_hull
   end
 
   // Block info
+  logic signed [WeightW-1:0] weight_q;
+
   always_ff @(posedge clk) begin
-    if (take && item.block_end) info <= item;
+    if (take && item.block_end) begin
+      info     <= item;
+      weight_q <= item_weight;
+    end
   end
 
   // Totals of the block, kept past the reset of the block state
@@ -447,6 +454,7 @@ module fj_rate_hull
   // L(x) is the top bit position and the entry side by side
   logic signed [SlopeW-1:0] slope;
   logic signed [SlopeW-1:0] slope_q;
+  logic                     positive_last_q;
   logic        [ CostW-1:0] cost_last_q;
 
   assign slope = gain_positive_q ? $signed(
@@ -456,15 +464,32 @@ module fj_rate_hull
   ) : LowestSlope;
 
   always_ff @(posedge clk) begin
-    slope_q     <= slope;
-    cost_last_q <= cost_part_q;
+    slope_q         <= slope;
+    positive_last_q <= gain_positive_q;
+    cost_last_q     <= cost_part_q;
   end
 
-  // Walk stage 6: the bin, never above the bin of the block's previous group
+  // Walk stage 6: the subband weight, held within the slope range, which
+  // keeps the lowest slope for a gain below 1
+  logic signed [  SlopeW:0] weighted;
+  logic signed [SlopeW-1:0] weighted_q;
+  logic        [ CostW-1:0] cost_weighted_q;
+
+  assign weighted = (SlopeW + 1)'(slope_q) + (SlopeW + 1)'(weight_q);
+
+  always_ff @(posedge clk) begin
+    if (!positive_last_q) weighted_q <= LowestSlope;
+    else if (weighted > (SlopeW + 1)'(HighestSlope)) weighted_q <= HighestSlope;
+    else if (weighted < -(SlopeW + 1)'(HighestSlope)) weighted_q <= -HighestSlope;
+    else weighted_q <= SlopeW'(weighted);
+    cost_weighted_q <= cost_last_q;
+  end
+
+  // Walk stage 7: the bin, never above the bin of the block's previous group
   logic [BinW-1:0] bin;
   logic [BinW-1:0] bin_q;
 
-  assign bin = {~slope_q[SlopeW-1], slope_q[SlopeW-2:SlopeBinShift]};
+  assign bin = {~weighted_q[SlopeW-1], weighted_q[SlopeW-2:SlopeBinShift]};
 
   always_ff @(posedge clk) begin
     if (walk_valid_q[WalkDepth-2]) begin
@@ -472,7 +497,7 @@ module fj_rate_hull
     end
     group.first_pass <= walk_first_q[WalkDepth-2];
     group.end_pass   <= walk_end_q[WalkDepth-2];
-    group.cost       <= cost_last_q;
+    group.cost       <= cost_weighted_q;
   end
 
   assign group.bin   = bin_q;

@@ -16,9 +16,10 @@ module fj_rate_hull_pool
     input  pass_item_t item,
 
     // Walk settings
-    input logic [LayerW-1:0] layers_m1,
-    input logic              hist_mode,
-    input logic              walk_allow,
+    input logic          [LayerW-1:0] layers_m1,
+    input weight_table_t              weights,
+    input logic                       hist_mode,
+    input logic                       walk_allow,
 
     // Groups in frame order
     output logic        group_valid,
@@ -33,6 +34,7 @@ module fj_rate_hull_pool
 );
 
   logic        [  HullW-1:0] take_turn_q;
+  logic        [WeightW-1:0] item_weight;
   logic        [  HullW-1:0] walk_turn_q;
 
   logic                      engine_item_ready[NumHulls];
@@ -56,6 +58,7 @@ module fj_rate_hull_pool
         .item_valid (item_valid && take_turn_q == HullW'(h)),
         .item_ready (engine_item_ready[h]),
         .item       (item),
+        .item_weight(item_weight),
         .layers_m1  (layers_m1),
         .hist_mode  (hist_mode),
         .walk_allow (walk_allow && walk_turn_q == HullW'(h)),
@@ -70,7 +73,10 @@ module fj_rate_hull_pool
     );
   end
 
-  assign item_ready = engine_item_ready[take_turn_q];
+  assign item_ready  = engine_item_ready[take_turn_q];
+
+  // Weight of the block's subband, taken with its end item
+  assign item_weight = weights[item.block.subband];
 
   // Turns
   logic walk_done;

@@ -16,7 +16,7 @@ package fj_rate_pkg;
   // Hull engines working on consecutive blocks, and the stages of a walk
   localparam int unsigned NumHulls = 8;
   localparam int unsigned HullW = $clog2(NumHulls);
-  localparam int unsigned WalkDepth = 6;
+  localparam int unsigned WalkDepth = 7;
 
   // Log2 domain and slope bins
   localparam int unsigned SlopeW = 16;
@@ -27,6 +27,20 @@ package fj_rate_pkg;
   localparam int unsigned NumBinGroups = 2 ** BinGroupW;
   localparam int unsigned BinLanes = 2 ** BinLaneW;
   localparam logic signed [SlopeW-1:0] LowestSlope = 16'sh8000;
+  localparam logic signed [SlopeW-1:0] HighestSlope = 16'sh7fff;
+
+  // Subband weights of the irreversible path, in the log2 domain
+  localparam int unsigned SubbandW = 4;
+  localparam int unsigned WeightW = 16;
+  localparam int unsigned StepW = 16;
+  localparam int unsigned StepExponentW = 5;
+  localparam int unsigned StepMantissaW = 11;
+  localparam int unsigned StepKeepW = StepExponentW + 5;
+  typedef logic [NumSubbands*StepKeepW-1:0] step_table_t;
+  typedef logic [NumSubbands-1:0][WeightW-1:0] weight_table_t;
+
+  // Tile-parts of a frame, at most six a tile
+  localparam int unsigned PartCountW = TileIndexW + 3;
 
   // Tag-tree levels of a precinct band
   localparam int unsigned TreeW = 4;
@@ -39,6 +53,7 @@ package fj_rate_pkg;
     logic [TileIndexW-1:0]  tile_index;
     logic [BlockIndexW-1:0] block_index;
     addr_t                  record_addr;
+    logic [SubbandW-1:0]    subband;
     logic [TreeW-1:0]       tree_levels;
     logic                   first_of_precinct;
     logic                   tile_last;
@@ -112,6 +127,15 @@ package fj_rate_pkg;
     else if (passes <= PassW'(5)) codeword_bits = 5'd4;
     else if (passes <= PassW'(36)) codeword_bits = 5'd9;
     else codeword_bits = 5'd16;
+  endfunction
+
+  // 512 (g - e) + 2 T[u >> 6], the part of a subband weight that its step
+  // gives, from the exponent and the top five mantissa bits
+  function automatic logic signed [WeightW-1:0] step_weight(input logic [1:0] gain,
+                                                            input logic [StepKeepW-1:0] step);
+    logic signed [StepExponentW+1:0] gain_less_exponent;
+    gain_less_exponent = $signed({5'b0, gain}) - $signed({2'b0, step[StepKeepW-1-:StepExponentW]});
+    step_weight = (WeightW'(gain_less_exponent) <<< 9) + WeightW'({log2_table(step[4:0]), 1'b0});
   endfunction
 
   // Levels of a tag tree over a grid whose larger side is n (1 + ceil(log2 n))

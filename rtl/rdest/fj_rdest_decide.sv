@@ -1,20 +1,19 @@
 // Pass and job decision, one block at a time from the heads of the two port
-// queues. For each block we read its frame's sequence number (and step
-// word) from the frame context, load the frame's settings and threshold on
-// its first block (with the load of the frame before, from that frame's
-// context, while it has not fed back), and then walk its planes from the top,
-// one per cycle,
-// through an eight-stage pipeline that forms n_ref, the estimated length and
-// work, both log2 values and the slope. The last stage counts each layer's
-// planes and cuts the coded planes into jobs under the job cap.
+// queues. For each block we read its frame's sequence number and step word
+// from the frame context, load the frame's settings and threshold on its
+// first block (with the load of the frame before, from that frame's context,
+// while it has not fed back), and form the subband weight. We then walk its
+// planes from the top, one per cycle, through an eight-stage pipeline that
+// forms n_ref, the estimated length and work, both log2 values and the slope.
+// The last stage records, for each layer, the lowest plane that reaches its
+// threshold, and cuts every plane into jobs under the job cap while keeping a
+// copy of the open job as of the last plane known to be coded.
 module fj_rdest_decide
   import fj_pkg::*;
   import fj_regs_pkg::*;
   import fj_rdest_pkg::*;
-#(
-    // Subband weight W of the irreversible path, added to every slope
-    parameter logic [NumSubbands-1:0][WeightW-1:0] SUBBAND_WEIGHT = '0
-) (
+  import fj_weight_pkg::*;
+(
     input  logic                                             clk,
     input  logic                                             rst_n,
     // port queues
@@ -89,13 +88,13 @@ module fj_rdest_decide
   logic          [          PortW-1:0]             last_port_q;
   logic          [   NumFillPorts-1:0]             port_wait_q;
   logic          [          SlotW-1:0]             slot_q;
-  // The block's tile_last_block and component, the frame's sequence number
-  // and budget, and the step mantissas are not needed for the decision
+  // The block's tile_last_block and component, and the frame's sequence
+  // number and budget are not needed for the decision
   /* verilator lint_off UNUSEDSIGNAL */
   block_info_t                                     info_q;
   frame_params_t                                   params_q;
-  logic          [   ContextDataW-1:0]             step_word_q;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic          [   ContextDataW-1:0]             step_word_q;
   logic          [         PlaneW-1:0]             planes_q;
   logic          [          AreaW-1:0]             area_q;
   logic          [       SubbandW-1:0]             subband_q;
@@ -124,6 +123,13 @@ module fj_rdest_decide
   // Per-block settings
   logic signed   [LayerThresholdW-1:0]             layer_threshold_q   [     MaxLayers];
   logic signed   [        WeightW-1:0]             weight_q;
+  logic signed   [        WeightW-1:0]             step_weight_q;
+  logic signed   [        WeightW-1:0]             energy_q;
+  // Only the top five mantissa bits reach the weight
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [          StepW-1:0]             step_field;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed   [            MbW-1:0]             gain_less_exponent;
   logic signed   [          RoomW-1:0]             cap_less_area_q;
   logic          [         PlaneW-1:0]             zero_planes_q;
   logic                                            reversible_q;
@@ -167,8 +173,12 @@ module fj_rdest_decide
   logic signed   [          RoomW-1:0]             fresh_room7_q;
 
   // Layers and jobs
-  logic          [      MaxLayers-1:0]             running_q;
+  logic          [      MaxLayers-1:0]             in_use_q;
   logic          [         PlaneW-1:0]             layer_planes_q      [     MaxLayers];
+  logic          [         PlaneW-1:0]             walk_position;
+  logic                                            any_pass;
+  logic                                            above_passed_q;
+  logic                                            keep;
   logic          [           JobW-1:0]             job_index_q;
   logic          [         PlaneW-1:0]             job_planes_q;
   logic          [      JobTotalW-1:0]             job_total_q;
@@ -176,9 +186,14 @@ module fj_rdest_decide
   logic          [        MaxJobs-1:0][PlaneW-1:0] job_plane_count_q;
   logic          [        MaxJobs-1:0][ WorkW-1:0] job_work_q;
   logic          [           JobW-1:0]             job_count_q;
-  logic                                            coded;
   logic signed   [          RoomW-1:0]             room_after;
   logic                                            job_over;
+  logic          [           JobW-1:0]             next_job_index;
+  logic          [         PlaneW-1:0]             next_job_planes;
+  logic          [      JobTotalW-1:0]             next_job_total;
+  logic          [           JobW-1:0]             kept_job_index_q;
+  logic          [         PlaneW-1:0]             kept_job_planes_q;
+  logic          [      JobTotalW-1:0]             kept_job_total_q;
   logic          [      MaxLayers-1:0][ PassW-1:0] layer_passes;
 
   // Port choice, round robin over the ports whose head may go
@@ -348,6 +363,7 @@ module fj_rdest_decide
     snap_params.threshold = load_word_q[LoadThreshold][RegCfgThresholdValueLsb+:ThresholdW];
     snap_params.layer_offset = load_word_q[LoadLayerOffset];
     snap_params.layers_m1 = load_word_q[LoadFormat][RegCfgFormatLayersM1Lsb+:LayerW];
+    snap_params.levels = load_word_q[LoadFormat][RegCfgFormatLevelsLsb+:LevelW];
     snap_params.filter = filter_e'(load_word_q[LoadFormat][RegCfgFormatFilterLsb]);
     snap_params.mct = mct_e'(load_word_q[LoadFormat][RegCfgFormatMctLsb+:2]);
     snap_params.depth = load_word_q[LoadFormat][RegCfgFormatDepthLsb+:DepthW];
@@ -362,14 +378,25 @@ module fj_rdest_decide
       BAND_HH: band_gain = MbW'(2);
       default: band_gain = MbW'(1);
     endcase
+    step_field = subband_q[0] ? step_word_q[2*StepW-1:StepW] : step_word_q[StepW-1:0];
+    gain_less_exponent = band_gain - MbW'(step_field[StepW-1-:ExponentFieldW]);
     if (params_q.filter == FILTER_53) begin
       band_exponent = MbW'(params_q.depth) + band_gain + MbW'(params_q.mct == MCT_RCT);
-    end else if (subband_q[0]) begin
-      band_exponent = MbW'(step_word_q[31-:ExponentFieldW]);
     end else begin
-      band_exponent = MbW'(step_word_q[15-:ExponentFieldW]);
+      band_exponent = MbW'(step_field[StepW-1-:ExponentFieldW]);
     end
     magnitude_bits = MbW'(params_q.guard) + band_exponent - 1'b1;
+  end
+
+  // Subband weight, 512 (g - e) + 2 T[u >> 6] once the step word is in, then
+  // G, then the sum. The walk reads it five cycles after it starts.
+  always_ff @(posedge clk) begin
+    if (state_q == ST_CHECK) begin
+      step_weight_q <= (WeightW'(gain_less_exponent) <<< 9) +
+          WeightW'({log2_fraction(step_field[MantissaW-1-:5]), 1'b0});
+    end
+    if (state_q == ST_SETUP) energy_q <= subband_energy(params_q.levels, subband_q);
+    if (state_q == ST_WALK) weight_q <= reversible_q ? '0 : energy_q + step_weight_q;
   end
 
   always_ff @(posedge clk) begin
@@ -383,7 +410,6 @@ module fj_rdest_decide
         end
       end
       reversible_q <= params_q.filter == FILTER_53;
-      weight_q <= params_q.filter == FILTER_53 ? '0 : SUBBAND_WEIGHT[subband_q];
       cap_zero_q <= params_q.job_cap == '0;
       cap_less_area_q <= RoomW'(params_q.job_cap) - RoomW'(area_q);
       zero_planes_q <= PlaneW'(magnitude_bits - MbW'(planes_q));
@@ -471,57 +497,84 @@ module fj_rdest_decide
   // 7: layer tests and the job terms that do not depend on the running job
   always_ff @(posedge clk) begin
     for (int l = 0; l < MaxLayers; l++) begin
-      pass7_q[l] <= reversible_q || slope6_q >= SlopeW'(layer_threshold_q[l]);
+      pass7_q[l] <= in_use_q[l] && (reversible_q || slope6_q >= SlopeW'(layer_threshold_q[l]));
     end
     work7_q <= work6_q;
     area_work7_q <= JobTotalW'(area_q) + JobTotalW'(work6_q);
     fresh_room7_q <= cap_less_area_q - RoomW'(work6_q);
   end
 
-  // 8: layer counts and the job cut. A plane is coded while any layer still
-  // runs, which gives the last layer's planes plus one.
-  assign coded = running_q != '0;
+  // 8: layer counts and the job cut. A layer's count is the position of the
+  // lowest plane so far that reaches its threshold. The coded planes end one
+  // below the lowest plane that reaches any layer, which is known only when
+  // the walk ends, so we cut every plane into jobs and keep a copy of the open
+  // job after each plane that is surely coded. ST_FINAL closes the kept job
+  // and clears the jobs after it.
+  assign walk_position = planes_q - PlaneW'(plane_q[WalkStages-1]);
+  assign any_pass = pass7_q != '0;
+  assign keep = above_passed_q || any_pass;
   assign room_after = room_q - RoomW'(work7_q);
   assign job_over = !cap_zero_q && job_planes_q != '0 && room_after < 0;
+
+  always_comb begin
+    if (job_over) begin
+      next_job_index  = job_index_q + 1'b1;
+      next_job_planes = PlaneW'(1);
+      next_job_total  = area_work7_q;
+    end else begin
+      next_job_index  = job_index_q;
+      next_job_planes = job_planes_q + 1'b1;
+      next_job_total  = job_total_q + JobTotalW'(work7_q);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (state_q == ST_SETUP) begin
       for (int l = 0; l < MaxLayers; l++) begin
-        running_q[l] <= LayerW'(l) <= params_q.layers_m1;
+        in_use_q[l] <= LayerW'(l) <= params_q.layers_m1;
         layer_planes_q[l] <= '0;
       end
+      above_passed_q <= 1'b1;
       job_index_q <= '0;
       job_planes_q <= '0;
       job_total_q <= JobTotalW'(area_q);
       room_q <= RoomW'(params_q.job_cap) - RoomW'(area_q);
+      kept_job_index_q <= '0;
+      kept_job_planes_q <= '0;
+      kept_job_total_q <= JobTotalW'(area_q);
       job_plane_count_q <= '0;
       job_work_q <= '0;
     end else if (stage_valid_q[WalkStages-1]) begin
       for (int l = 0; l < MaxLayers; l++) begin
-        if (running_q[l]) begin
-          if (pass7_q[l]) layer_planes_q[l] <= layer_planes_q[l] + 1'b1;
-          else running_q[l] <= 1'b0;
-        end
+        if (pass7_q[l]) layer_planes_q[l] <= walk_position;
       end
-      if (coded) begin
-        if (job_over) begin
-          job_plane_count_q[job_index_q] <= job_planes_q;
-          job_work_q[job_index_q] <= job_total_q > JobTotalW'(WorkMax) ? WorkMax :
-              WorkW'(job_total_q);
-          job_index_q <= job_index_q + 1'b1;
-          job_planes_q <= PlaneW'(1);
-          job_total_q <= area_work7_q;
-          room_q <= fresh_room7_q;
-        end else begin
-          job_planes_q <= job_planes_q + 1'b1;
-          job_total_q <= job_total_q + JobTotalW'(work7_q);
-          room_q <= room_after;
-        end
+      above_passed_q <= any_pass;
+      if (job_over) begin
+        job_plane_count_q[job_index_q] <= job_planes_q;
+        job_work_q[job_index_q] <= job_total_q > JobTotalW'(WorkMax) ? WorkMax :
+            WorkW'(job_total_q);
+      end
+      job_index_q <= next_job_index;
+      job_planes_q <= next_job_planes;
+      job_total_q <= next_job_total;
+      room_q <= job_over ? fresh_room7_q : room_after;
+      if (keep) begin
+        kept_job_index_q  <= next_job_index;
+        kept_job_planes_q <= next_job_planes;
+        kept_job_total_q  <= next_job_total;
       end
     end else if (state_q == ST_FINAL) begin
-      job_plane_count_q[job_index_q] <= job_planes_q;
-      job_work_q[job_index_q] <= job_total_q > JobTotalW'(WorkMax) ? WorkMax : WorkW'(job_total_q);
-      job_count_q <= job_index_q + 1'b1;
+      for (int j = 0; j < MaxJobs; j++) begin
+        if (JobW'(j) == kept_job_index_q) begin
+          job_plane_count_q[j] <= kept_job_planes_q;
+          job_work_q[j] <= kept_job_total_q > JobTotalW'(WorkMax) ? WorkMax :
+              WorkW'(kept_job_total_q);
+        end else if (JobW'(j) > kept_job_index_q) begin
+          job_plane_count_q[j] <= '0;
+          job_work_q[j] <= '0;
+        end
+      end
+      job_count_q <= kept_job_index_q + 1'b1;
     end
   end
 

@@ -33,6 +33,8 @@ package fj_rdest_pkg;
   localparam int unsigned GuardW = 3;
   localparam int unsigned DepthW = 4;
   localparam int unsigned ExponentFieldW = 5;
+  localparam int unsigned StepW = 16;
+  localparam int unsigned MantissaW = 11;
   localparam int unsigned SubbandW = 4;
 
   typedef struct packed {
@@ -49,6 +51,7 @@ package fj_rdest_pkg;
     logic signed [ThresholdW-1:0]           threshold;
     logic [MaxLayers-1:0][LayerOffsetW-1:0] layer_offset;
     logic [LayerW-1:0]                      layers_m1;
+    logic [LevelW-1:0]                      levels;
     filter_e                                filter;
     mct_e                                   mct;
     logic [DepthW-1:0]                      depth;

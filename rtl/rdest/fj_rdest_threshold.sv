@@ -247,7 +247,7 @@ module fj_rdest_threshold
     target_log2_q     <= log2_value(Log2InW'(exponent_target_q), target_exponent_q);
 
     fold_info_q       <= log2_info_q;
-    delta_q           <= ($signed({1'b0, coded_log2_q}) - $signed({1'b0, target_log2_q})) >>> 1;
+    delta_q           <= $signed({1'b0, coded_log2_q}) - $signed({1'b0, target_log2_q});
   end
 
   // Saturating fold. A frame that loaded starts from its value.

@@ -34,6 +34,7 @@ constexpr unsigned kStatusAxi = 3;
 constexpr unsigned kContextLatency = 3;
 constexpr unsigned kSeqWord = 33;
 constexpr unsigned kRecordBytes = 512;
+const char* const kOrderNames[] = {"LRCP", "RLCP", "RPCL", "PCRL", "CPRL"};
 
 struct Shape {
   unsigned format = 0;  // 0 mono, 1 three components 4:4:4, 2 4:2:2
@@ -48,13 +49,17 @@ struct Shape {
   unsigned levels = 2;
   bool block32 = false;
   unsigned layers = 1;
+  unsigned order = 0;
+  bool tile_parts = false;
   bool filter97 = false;
+  std::array<uint16_t, 16> steps{};  // QCD step fields, used by 9/7 frames
   std::array<uint8_t, 6> precincts{0xff, 0xff, 0xff, 0xff, 0xff, 0xff};
 };
 
 // Pass style of the random records
 // Every coded pass has at least one byte, so no record holds a zero length
-enum class Fill { kFull, kNoKeptEnd, kEmpty, kShortLength };
+// kTie leaves two one-pass blocks whose weighted slopes sit at a bin edge (see make_tie)
+enum class Fill { kFull, kNoKeptEnd, kEmpty, kShortLength, kTie };
 
 struct Frame {
   Shape shape;
@@ -68,6 +73,7 @@ struct Frame {
   bool read_error = false;
   bool late_error = false;     // a record read fails in the second read only
   size_t late_block = 0;
+  int64_t tile_parts = 0;
   int64_t fixed_bytes = 0;
   std::vector<model::RateBlock> blocks;  // passes cut at the first clear kept bit
   std::vector<uint32_t> tile_of;
@@ -94,8 +100,11 @@ struct Frame {
 model::EncoderConfig make_config(const Shape& s, uint32_t budget) {
   model::EncoderConfig config;
   config.set_format(s.format, 10, 0, s.levels, s.block32);
-  config.set_order(0, s.layers);
+  config.set_order(s.order, s.layers);
   if (s.filter97) config.at(FJ_CFG_FORMAT) |= FJ_CFG_FORMAT_FILTER_MASK;
+  if (s.tile_parts) config.at(FJ_CFG_FORMAT) |= FJ_CFG_FORMAT_TILE_PARTS_MASK;
+  for (uint32_t i = 0; i < 8; ++i)
+    config.at(FJ_CFG_QSTEP0 + 4 * i) = s.steps[2 * i] | static_cast<uint32_t>(s.steps[2 * i + 1]) << 16;
   config.set_frame(s.width, s.height);
   config.set_tile(s.tile_width, s.tile_height);
   config.set_image_offset(s.image_x, s.image_y);
@@ -120,6 +129,91 @@ void put32(std::vector<uint8_t>& bytes, size_t offset, uint32_t value) {
   for (int i = 0; i < 4; ++i) bytes[offset + i] = static_cast<uint8_t>(value >> (8 * i));
 }
 
+uint64_t tie_frames = 0;
+
+// Slope of a block that holds the one pass given, with the block's weight; false without a group
+bool one_pass_group(model::RateBlock block, int layers, const model::RatePass& pass, model::RateGroup& group) {
+  block.passes = {pass};
+  const std::vector<model::RateGroup> groups = model::hull_groups(block, layers, 0);
+  if (groups.size() != 1) return false;
+  group = groups[0];
+  return true;
+}
+
+// One pass for a block whose weighted slope lands in [low, high] and, when position is 0 to 31,
+// at that position in its bin. The pass is built from the log2 map: a distortion S of top bit e
+// and next five bits m at plane p has L(S 4^p) = 256 (e + 2p) + T[m].
+bool tie_pass(const model::RateBlock& block, int layers, Rng& rng, int low, int high, int position,
+              model::RatePass& pass, model::RateGroup& group) {
+  for (int attempt = 0; attempt < 200; ++attempt) {
+    const int plane = static_cast<int>(rng.below(11));
+    const uint32_t length = 200 + static_cast<uint32_t>(rng.below(3800));
+    const int64_t offset = 512 * plane - model::log2_domain(length) + block.weight;
+    const int e = 5 + static_cast<int>(rng.below(18));
+    for (unsigned m = 0; m < 32; ++m) {
+      const int64_t slope = 256 * e + model::log2_domain(32 + m) - 256 * 5 + offset;
+      if (slope < low || slope > high) continue;
+      if (position >= 0 && ((slope + 32768) & 31) != position) continue;
+      pass = model::RatePass{length, static_cast<int64_t>(32 + m) << (e - 5), plane};
+      if (one_pass_group(block, layers, pass, group) && group.slope == slope) return true;
+    }
+  }
+  return false;
+}
+
+// Two blocks a < b keep one pass each, and the budget keeps exactly one of them. Going up, a's
+// slope is the top of bin k and b's is in bin k + 1, so b alone is kept; a slope one higher
+// puts a into bin k + 1, where a goes first in frame order. Going down, both are in bin k + 1
+// with a at its bottom, so a is kept; a slope one lower leaves b alone above the cut.
+bool make_tie(Frame& f, Rng& rng, fj::AxiMem& memory, int layers) {
+  const size_t n = f.blocks.size();
+  if (n < 2) return false;
+  for (int attempt = 0; attempt < 20; ++attempt) {
+    const size_t a = rng.below(n - 1);
+    const size_t b = a + 1 + rng.below(n - 1 - a);
+    const bool up = rng.chance(0.5);
+    model::RatePass pass_a, pass_b;
+    model::RateGroup group_a, group_b;
+    if (!tie_pass(f.blocks[a], layers, rng, -30000, 30000, up ? 31 : 0, pass_a, group_a)) continue;
+    const int base = ((group_a.slope + 32768) & ~31) - 32768;  // bottom of a's bin
+    const int low = up ? base + 32 : base + 1;
+    if (!tie_pass(f.blocks[b], layers, rng, low, low + 30, -1, pass_b, group_b)) continue;
+
+    model::RateBlock& block_a = f.blocks[a];
+    model::RateBlock& block_b = f.blocks[b];
+    block_a.passes = {pass_a};
+    block_b.passes = {pass_b};
+    int64_t empty = 0;
+    for (const model::RateBlock& block : f.blocks) empty += model::empty_block_units(block, layers);
+    const int64_t target = std::max(group_a.cost, group_b.cost) + std::min(group_a.cost, group_b.cost) / 2;
+    const uint32_t budget = static_cast<uint32_t>(f.fixed_bytes + (target + empty + 6) / 7);
+    const model::RateResult result = model::allot_frame(f.blocks, budget, f.fixed_bytes, layers);
+    const bool keeps_a = result.kept[a] == 1 && result.kept[b] == 0;
+    const bool keeps_b = result.kept[a] == 0 && result.kept[b] == 1;
+    if (result.budget_failed || (up ? !keeps_b : !keeps_a)) {
+      block_a.passes.clear();
+      block_b.passes.clear();
+      continue;
+    }
+
+    for (const size_t k : {a, b}) {
+      const model::RatePass& pass = f.blocks[k].passes[0];
+      std::vector<uint8_t> record(kRecordBytes - 64, 0);
+      put32(record, 0, 1u | static_cast<uint32_t>(pass.plane + 1) << 6 |
+                           static_cast<uint32_t>(f.blocks[k].zero_planes & 31) << 11 | 1u << 31);
+      put32(record, 8, f.index_of[k] | f.tile_of[k] << 16);
+      put32(record, 80, pass.length | 1u << 16 | static_cast<uint32_t>(pass.plane) << 17);
+      put32(record, 84, static_cast<uint32_t>(static_cast<int32_t>(pass.distortion)));
+      memory.load(f.record_addr[k], record);
+      f.coded_bytes += pass.length;
+    }
+    f.config.set_budget(budget);
+    ++tie_frames;
+    return true;
+  }
+  return false;
+}
+
 // Blocks, records and the expected result of one frame
 void build_frame(Frame& f, Rng& rng, fj::AxiMem& memory, Fill fill, uint32_t budget, bool budget_from_cost) {
   f.config = make_config(f.shape, budget);
@@ -136,24 +230,33 @@ void build_frame(Frame& f, Rng& rng, fj::AxiMem& memory, Fill fill, uint32_t bud
   params.block_log2 = coding.block_log2;
   params.layers = static_cast<int>(f.shape.layers);
   params.reversible = !f.shape.filter97;
+  params.order = static_cast<model::Progression>(f.shape.order);
+  params.tile_parts = f.shape.tile_parts;
+  params.steps = f.shape.steps;
   params.precincts = exponents;
 
   const uint32_t per_block = kRecordBytes + 3u * (1u << (2 * coding.block_log2));
   uint32_t tile_base = f.coded_base;
   int64_t packets = 0;
+  int64_t tile_parts = 0;
   f.tiles = static_cast<uint32_t>(image.tile_count());
   for (int64_t t = 0; t < image.tile_count(); ++t) {
     const model::TileGeometry geometry = model::tile_geometry(image, coding, t);
     const model::TileLayout layout = model::tile_layout(image, geometry, coding.block_log2, exponents);
     packets += static_cast<int64_t>(layout.precincts.size()) * params.layers;
+    tile_parts += model::tile_part_count(layout, params.layers, params.order, params.tile_parts);
     for (size_t b = 0; b < layout.blocks.size(); ++b) {
       model::RateBlock block;
       block.tree_levels = layout.blocks[b].tree_levels;
       block.first_of_precinct = layout.blocks[b].first_of_precinct;
+      const int subband = model::subband_number(layout.blocks[b].resolution, layout.blocks[b].band);
+      block.weight = model::subband_weight(f.shape.filter97, params.levels, layout.blocks[b].resolution,
+                                           static_cast<int>(layout.blocks[b].band), f.shape.steps[subband]);
       block.zero_planes = static_cast<int>(rng.below(20));
       const unsigned planes = fill == Fill::kEmpty && rng.chance(0.7) ? 0 : static_cast<unsigned>(rng.below(17));
       unsigned count = planes == 0 ? 0 : 3 * planes - 2;
       if (rng.chance(0.1)) count = static_cast<unsigned>(rng.below(47));
+      if (fill == Fill::kTie) count = 0;
       unsigned kept_end = count;
       if ((fill == Fill::kNoKeptEnd || rng.chance(0.05)) && count > 0) kept_end = static_cast<unsigned>(rng.below(count));
       const bool overflow = rng.chance(0.03);
@@ -190,8 +293,11 @@ void build_frame(Frame& f, Rng& rng, fj::AxiMem& memory, Fill fill, uint32_t bud
     }
     tile_base += per_block * static_cast<uint32_t>(layout.blocks.size());
   }
-  f.fixed_bytes = model::fixed_cost_bytes(params, image.tile_count(), packets);
-  if (budget_from_cost) {
+  f.tile_parts = tile_parts;
+  f.fixed_bytes = model::fixed_cost_bytes(params, tile_parts, packets);
+  if (fill == Fill::kTie && make_tie(f, rng, memory, params.layers)) {
+    budget_from_cost = false;
+  } else if (budget_from_cost) {
     // budget as a fraction of the full cost, from below the fixed costs up
     int64_t full = 0, empty = 0;
     for (const model::RateBlock& block : f.blocks) {
@@ -552,13 +658,29 @@ size_t block_count(const Shape& s) {
   return blocks;
 }
 
+// Step fields mostly in the usual range of exponents, with the ends of both fields
+std::array<uint16_t, 16> random_steps(Rng& rng) {
+  std::array<uint16_t, 16> steps{};
+  for (auto& step : steps) {
+    const unsigned pick = static_cast<unsigned>(rng.below(8));
+    const unsigned exponent = static_cast<unsigned>(pick == 0 ? rng.below(10) : pick == 1 ? 23 + rng.below(9) : 10 + rng.below(13));
+    const unsigned choice = static_cast<unsigned>(rng.below(8));
+    const unsigned mantissa = choice == 0 ? 0 : choice == 1 ? 2047 : static_cast<unsigned>(rng.below(2048));
+    step = static_cast<uint16_t>(exponent << 11 | mantissa);
+  }
+  return steps;
+}
+
 Shape random_shape_once(Rng& rng, bool small) {
   Shape s;
   s.format = static_cast<unsigned>(rng.below(3));
   s.levels = static_cast<unsigned>(rng.below(6));
   s.block32 = rng.chance(0.5);
   s.layers = 1 + static_cast<unsigned>(rng.below(4));
-  s.filter97 = rng.chance(0.3);
+  s.order = static_cast<unsigned>(rng.below(5));
+  s.tile_parts = rng.chance(0.5);
+  s.filter97 = rng.chance(0.5);
+  s.steps = random_steps(rng);
   const unsigned max_side = small ? 80 : 300;
   s.width = 8 + static_cast<unsigned>(rng.below(max_side));
   s.height = 8 + static_cast<unsigned>(rng.below(max_side / 2));
@@ -682,6 +804,51 @@ int main(int argc, char** argv) {
     memory.config().max_latency = 50 + static_cast<unsigned>(h.rng.below(351));
     for (int i = 0; i < 3; ++i) h.frame(random_shape(h.rng, false), fills[h.rng.below(4)], 0, true);
     if (!h.run("random shapes")) return sim.finish();
+  }
+
+  // Irreversible frames at every level count, trimmed, so the subband weights move the cut
+  for (unsigned levels = 0; levels <= 5; ++levels) {
+    for (int i = 0; i < 2; ++i) {
+      Shape shape = random_shape(h.rng, false);
+      shape.levels = levels;
+      shape.filter97 = true;
+      while (block_count(shape) > 2500) {
+        shape = random_shape(h.rng, false);
+        shape.levels = levels;
+        shape.filter97 = true;
+      }
+      h.frame(shape, i == 0 ? Fill::kFull : fills[h.rng.below(4)], 0, true);
+    }
+    if (!h.run("weights")) return sim.finish();
+  }
+
+  // Slope ties at bin edges between blocks of different subbands
+  {
+    const uint64_t before = tie_frames;
+    for (int round = 0; round < 3; ++round) {
+      for (int i = 0; i < 4; ++i) {
+        Shape shape = random_shape(h.rng, true);
+        shape.filter97 = true;
+        h.frame(shape, Fill::kTie, 0, true);
+      }
+      if (!h.run("slope ties")) return sim.finish();
+    }
+    std::printf("rate: %" PRIu64 " frames with a slope tie at a bin edge\n", tie_frames - before);
+    sim.check(tie_frames - before >= 6, "only %" PRIu64 " of 12 frames could be given a slope tie", tie_frames - before);
+  }
+
+  // Tile-parts in every progression order, with budgets near the fixed costs
+  for (unsigned order = 0; order < 5; ++order) {
+    for (int i = 0; i < 2; ++i) {
+      Shape shape = random_shape(h.rng, true);
+      shape.order = order;
+      shape.tile_parts = true;
+      shape.layers = 1 + static_cast<unsigned>(h.rng.below(4));
+      Frame* f = h.frame(shape, Fill::kFull, 0, true);
+      std::printf("rate: %s, %u layers, %u tiles, %" PRId64 " tile-parts, fixed %" PRId64 " bytes\n",
+                  kOrderNames[order], shape.layers, f->tiles, f->tile_parts, f->fixed_bytes);
+    }
+    if (!h.run("tile-parts")) return sim.finish();
   }
 
   // Throughput: one trimmed frame of full blocks at the worst-case latency

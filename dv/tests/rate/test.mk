@@ -1,9 +1,10 @@
-# fj_rate on fj_mem against the allotment model: decisions, kept passes, feedback after completions, errors and resets.
+# fj_rate on fj_mem against the allotment model: decisions with subband weights and tile-parts, kept passes,
+# feedback after completions, errors and resets.
 # rate_short runs the short case alone (+short=1) in every simulator.
 RATE_UNIT_CPP := dv/tests/rate/rate_unit.cpp dv/harness/axi_mem.cpp dv/model/fj_model_rate.cpp \
   dv/model/fj_model_frame.cpp dv/model/fj_model_t2.cpp dv/model/fj_model_codestream.cpp \
   dv/model/fj_model_encoder.cpp dv/model/fj_model_t1.cpp dv/model/fj_model_mq.cpp dv/model/fj_model_dwt.cpp \
-  dv/model/fj_model_ingest.cpp dv/model/fj_model_spill.cpp
+  dv/model/fj_model_ingest.cpp dv/model/fj_model_spill.cpp dv/model/fj_model_rdest.cpp
 
 # keep_tile_last is data that goes with keep_valid, so the test checks it for X itself
 RATE_X_ALLOW := +x_allow=keep_tile_last

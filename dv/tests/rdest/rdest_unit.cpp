@@ -10,11 +10,11 @@
 #include <memory>
 #include <set>
 #include <string>
-#include <tuple>
 #include <vector>
 
 #include "Vfj_rdest_tb.h"
 #include "fj_model_rdest.h"
+#include "fj_model_rate.h"
 #include "sim.h"
 #include "verilated.h"
 
@@ -101,6 +101,8 @@ struct Knobs {
   double irreversible = 0.6;
   double config_frame = 0.08;
   double load = 0.2;
+  double tie = 0.3;  // an irreversible frame loads the weighted slope of its first block's top plane
+  double gap = 0.2;  // an irreversible frame loads a threshold below a low plane of its first block
   unsigned blocks_per_frame = 5;
   int size_mode = 0;  // 0 mixed, 1 only 1x1, 2 serial blocks for the latency figure
   bool serial = false;
@@ -143,7 +145,6 @@ struct Frame {
   uint32_t sequence = 0;
   std::array<uint32_t, kContextWords> words{};
   model::RdestFrame cfg;
-  int pool = -1;
   unsigned status = kOk;
   uint32_t coded_bytes = 0;
   uint32_t final_bytes = 0;
@@ -161,7 +162,7 @@ struct Frame {
   uint64_t feedback_cycle = 0;
 };
 
-// Settings of the irreversible path shared across frames, so the subband weight can be pinned down
+// Settings of an irreversible frame
 struct IrreversibleSetting {
   unsigned levels = 0;
   unsigned depth = 8;
@@ -171,20 +172,19 @@ struct IrreversibleSetting {
   std::array<uint16_t, 16> qstep{};
 };
 
-using WeightKey = std::tuple<int, unsigned, unsigned, unsigned>;  // setting, component, resolution, band
-
-struct WeightBlock {
-  int64_t low;
-  int64_t high;
-  int threshold;
-  std::string text;
-};
-
 struct Stats {
   uint64_t blocks = 0;
   uint64_t irreversible_blocks = 0;
   uint64_t partial_cuts = 0;      // irreversible, 0 < last layer < N
   uint64_t layer_splits = 0;      // irreversible, layers with different counts
+  std::array<uint64_t, 6> irreversible_levels{};  // irreversible blocks by level count
+  std::array<uint64_t, 6> weighted_cuts{};        // of them, partial cuts
+  int64_t weight_min = 0;
+  uint64_t ties = 0;  // frames whose loaded threshold meets a weighted slope
+  uint64_t gap_loads = 0;     // frames whose loaded threshold sits below a notch of the first block
+  uint64_t gaps_lowest = 0;   // layers taken past a plane with d[p] < 1
+  uint64_t gaps_low = 0;      // layers taken past a plane of low slope with d[p] >= 1
+  int64_t weight_max = 0;
   uint64_t zero_planes_unchecked = 0;
   std::array<uint64_t, 17> planes{};
   std::array<uint64_t, 4> bands{};
@@ -271,6 +271,15 @@ class Bench : public fj::Agent {
                       " zero_planes_unchecked=%" PRIu64 "\n",
                  stats.blocks, stats.irreversible_blocks, stats.partial_cuts, stats.layer_splits,
                  stats.zero_planes_unchecked);
+    std::fprintf(out, "irreversible blocks (partial cuts) by level count:");
+    for (unsigned n = 0; n < 6; ++n)
+      std::fprintf(out, " %u:%" PRIu64 "(%" PRIu64 ")", n, stats.irreversible_levels[n], stats.weighted_cuts[n]);
+    std::fprintf(out, "\nsubband weights from %" PRId64 " to %" PRId64 ", %" PRIu64 " frames with a tie\n",
+                 stats.weight_min, stats.weight_max, stats.ties);
+    std::fprintf(out,
+                 "layers taken past a d<1 plane %" PRIu64 ", past a low-slope plane %" PRIu64 ", %" PRIu64
+                 " frames loading a threshold below a notch\n",
+                 stats.gaps_lowest, stats.gaps_low, stats.gap_loads);
     std::fprintf(out, "planes:");
     for (unsigned n = 0; n <= 16; ++n) std::fprintf(out, " %u:%" PRIu64, n, stats.planes[n]);
     std::fprintf(out, "\nbands: LL %" PRIu64 " HL %" PRIu64 " LH %" PRIu64 " HH %" PRIu64 "\n", stats.bands[0],
@@ -294,46 +303,16 @@ class Bench : public fj::Agent {
                  stats.context_reads, stats.resets, stats.first_cycle_starts);
   }
 
-  // The weight of each subband that most of its blocks agree on; every block that disagrees is a failure
-  void check_weights() {
-    unsigned printed = 0;
-    uint64_t blocks = 0, failures = 0;
-    for (const auto& entry : weights_) {
-      const auto& list = entry.second;
-      std::vector<int64_t> points;
-      for (const auto& block : list) points.push_back(block.low);
-      int64_t best = 0;
-      size_t best_count = 0;
-      for (int64_t point : points) {
-        size_t count = 0;
-        for (const auto& block : list) count += block.low <= point && point <= block.high;
-        if (count > best_count || (count == best_count && std::llabs(point) < std::llabs(best))) {
-          best = point;
-          best_count = count;
-        }
-      }
-      int64_t low = -model::kRdestWeightLimit, high = model::kRdestWeightLimit;
-      for (const auto& block : list) {
-        ++blocks;
-        if (block.low <= best && best <= block.high) {
-          low = std::max(low, block.low);
-          high = std::min(high, block.high);
-          continue;
-        }
-        ++failures;
-        checker_.error("%s: layers need a subband weight in [%" PRId64 ", %" PRId64 "], %zu of %zu blocks of the "
-                       "subband agree on [%" PRId64 "...], so the decision used a frame threshold in [%" PRId64
-                       ", %" PRId64 "]",
-                       block.text.c_str(), block.low, block.high, best_count, list.size(), best,
-                       block.threshold - block.high + best, block.threshold - block.low + best);
-      }
-      if (printed++ < 8)
-        std::fprintf(stdout, "weight setting %d comp %u res %u band %u: [%" PRId64 ", %" PRId64 "] agreed by %zu of %zu blocks\n",
-                     std::get<0>(entry.first), std::get<1>(entry.first), std::get<2>(entry.first),
-                     std::get<3>(entry.first), low, high, best_count, list.size());
-    }
-    std::fprintf(stdout, "weight check: %" PRIu64 " irreversible blocks, %" PRIu64 " disagree with their subband\n",
-                 blocks, failures);
+  // Every level count must have met the weights with a partial cut
+  void check_level_counts() {
+    for (unsigned n = 0; n < 6; ++n)
+      checker_.check(stats.weighted_cuts[n] > 0, "no irreversible block at %u levels was cut inside its planes", n);
+  }
+
+  // Layers must have been taken past both kinds of low plane
+  void check_gap_counts() {
+    checker_.check(stats.gaps_lowest > 0, "no layer was taken past a plane with d[p] < 1");
+    checker_.check(stats.gaps_low > 0, "no layer was taken past a low-slope plane with d[p] >= 1");
   }
 
   // Latency from a block's last word to its block_ready, over the blocks measured
@@ -369,16 +348,34 @@ class Bench : public fj::Agent {
 
   // Setup
 
-  void make_settings() {
-    for (IrreversibleSetting& setting : settings_) {
-      setting.levels = static_cast<unsigned>(rng_.range(0, 5));
-      setting.depth = static_cast<unsigned>(rng_.range(8, 12));
-      setting.format = rng_.chance(0.5) ? 1 : 0;
-      setting.mct = setting.format == 1 && rng_.chance(0.7) ? 2 : 0;
-      setting.guard = static_cast<unsigned>(rng_.range(1, 3));
-      for (auto& step : setting.qstep)
-        step = static_cast<uint16_t>(rng_.range(10, 22) << 11 | rng_.below(2048));
+  // Step words mostly in the usual range of exponents, with the ends of both fields
+  IrreversibleSetting random_setting() {
+    IrreversibleSetting setting;
+    setting.levels = static_cast<unsigned>(rng_.range(0, 5));
+    setting.depth = static_cast<unsigned>(rng_.range(8, 12));
+    setting.format = rng_.chance(0.5) ? 1 : 0;
+    setting.mct = setting.format == 1 && rng_.chance(0.7) ? 2 : 0;
+    setting.guard = static_cast<unsigned>(rng_.range(1, 3));
+    for (auto& step : setting.qstep) {
+      unsigned exponent;
+      switch (rng_.below(8)) {
+        case 0: exponent = static_cast<unsigned>(rng_.range(0, 9)); break;
+        case 1: exponent = static_cast<unsigned>(rng_.range(23, 31)); break;
+        default: exponent = static_cast<unsigned>(rng_.range(10, 22)); break;
+      }
+      unsigned mantissa;
+      switch (rng_.below(8)) {
+        case 0: mantissa = 0; break;
+        case 1: mantissa = 2047; break;
+        default: mantissa = static_cast<unsigned>(rng_.below(2048)); break;
+      }
+      step = static_cast<uint16_t>(exponent << 11 | mantissa);
     }
+    return setting;
+  }
+
+  void make_settings() {
+    for (IrreversibleSetting& setting : settings_) setting = random_setting();
   }
 
   void clear() {
@@ -458,8 +455,7 @@ class Bench : public fj::Agent {
     unsigned levels, depth, mct, format, guard;
     std::array<uint16_t, 16> qstep{};
     if (irreversible) {
-      f.pool = static_cast<int>(rng_.below(settings_.size()));
-      const IrreversibleSetting& setting = settings_[static_cast<size_t>(f.pool)];
+      const IrreversibleSetting setting = random_setting();
       levels = setting.levels;
       depth = setting.depth;
       mct = setting.mct;
@@ -524,7 +520,6 @@ class Bench : public fj::Agent {
     // The next frame's blocks are decided before the loading frame's only block
     if (knobs.load_race) {
       const IrreversibleSetting& setting = settings_[0];
-      f.pool = 0;
       f.words[0] = (setting.format & 3u) | setting.depth << 4 | setting.mct << 8 | 1u << 12 | setting.levels << 16;
       f.words[7] = setting.guard;
       for (unsigned i = 0; i < 8; ++i)
@@ -560,14 +555,6 @@ class Bench : public fj::Agent {
     f.feedback_delay = rng_.chance(0.2) ? 0 : rng_.below(knobs.feedback_delay + 1);
     f.release_delay = kReleaseGap + rng_.below(knobs.release_delay + 1);
 
-    // context image, garbage above the frame-context words
-    for (unsigned w = 0; w < kContextWords; ++w) memory_[c][context][w] = f.words[w];
-
-    thresholds_.start(c, f.cfg);
-    if (trace_ == static_cast<int>(c))
-      std::fprintf(stdout, "trace %" PRIu64 " ch%u: start seq %u ctx %u %s load %d value %d flags %u\n", now_, c,
-                   f.sequence, context, irreversible ? "9/7" : "5/3", f.cfg.load, f.cfg.load_value, f.words[34]);
-
     if (!config) {
       unsigned count = static_cast<unsigned>(rng_.range(1, knobs.blocks_per_frame));
       forced_size_ = 0;
@@ -587,6 +574,56 @@ class Bench : public fj::Agent {
       }
     }
     if (f.blocks.empty()) f.done_cycle = now_;
+
+    // The first block's top plane meets the last layer's threshold exactly, or misses it by
+    // one, so a weight off by one changes the decision
+    bool tied = false;
+    if (irreversible && !config && !knobs.load_race && rng_.chance(knobs.tie)) {
+      const Block& first = *f.blocks.front();
+      const unsigned top = first.shape.num_planes;
+      if (top > 0 && first.shape.stats.d[top - 1] > 0) {
+        const int64_t slope = model::rdest_plane_slope(first.shape.stats, top - 1) +
+                              model::rdest_subband_weight(f.cfg, first.shape.resolution, first.shape.band);
+        const int64_t value = slope + (rng_.chance(0.5) ? 1 : 0);
+        if (value >= -32768 && value <= 32767) {
+          f.words[9] = (static_cast<uint32_t>(value) & 0xffffu) | 1u << 31;
+          f.words[34] = 1;
+          f.cfg = model::rdest_frame_from_context(f.words.data());
+          ++stats.ties;
+          tied = true;
+        }
+      }
+    }
+
+    // The first block's notch: the threshold takes the highest weighted slope of a plane
+    // below a plane that misses it, so the last layer is taken past the miss
+    if (irreversible && !config && !tied && !knobs.load_race && rng_.chance(knobs.gap)) {
+      const Block& first = *f.blocks.front();
+      const auto& shape = first.shape;
+      const int64_t weight = model::rdest_subband_weight(f.cfg, shape.resolution, shape.band);
+      int64_t upper_min = INT64_MAX;
+      int64_t best = INT64_MIN;
+      for (int p = static_cast<int>(shape.num_planes) - 1; p >= 0; --p) {
+        const int64_t base = model::rdest_plane_slope(shape.stats, static_cast<unsigned>(p));
+        const int64_t slope = base == model::kRdestLowestSlope ? base : base + weight;
+        if (slope > upper_min && slope > best) best = slope;
+        upper_min = std::min(upper_min, slope);
+      }
+      if (best > -32768 && best <= 32767) {
+        f.words[9] = (static_cast<uint32_t>(best) & 0xffffu) | 1u << 31;
+        f.words[34] = 1;
+        f.cfg = model::rdest_frame_from_context(f.words.data());
+        ++stats.gap_loads;
+      }
+    }
+
+    // context image, garbage above the frame-context words
+    for (unsigned w = 0; w < kContextWords; ++w) memory_[c][context][w] = f.words[w];
+
+    thresholds_.start(c, f.cfg);
+    if (trace_ == static_cast<int>(c))
+      std::fprintf(stdout, "trace %" PRIu64 " ch%u: start seq %u ctx %u %s load %d value %d flags %u\n", now_, c,
+                   f.sequence, context, irreversible ? "9/7" : "5/3", f.cfg.load, f.cfg.load_value, f.words[34]);
     channel.frames.push_back(std::move(frame));
   }
 
@@ -640,7 +677,7 @@ class Bench : public fj::Agent {
     const unsigned count = width * height;
     std::vector<uint32_t> magnitude(count, 0);
     std::vector<bool> sign(count, false);
-    const unsigned kind = planes == 0 ? 0 : static_cast<unsigned>(rng_.range(1, 5));
+    const unsigned kind = planes == 0 ? 0 : static_cast<unsigned>(rng_.range(1, 6));
     switch (kind) {
       case 0: b.mode = "zero"; break;
       case 1:
@@ -656,10 +693,25 @@ class Bench : public fj::Agent {
         b.mode = "ones";
         for (auto& m : magnitude) m = rng_.chance(0.3) ? 0 : (1u << rng_.range(1, planes)) - 1;
         break;
-      default:
+      case 5:
         b.mode = "flat";
         for (auto& m : magnitude) m = rng_.chance(0.5) ? 0 : 1u << (planes - 1);
         break;
+      default: {
+        // A notch plane with no new coefficient and a refinement bit set in most of the
+        // others, so its d[p] is near zero or below it, above planes of high slope
+        b.mode = "notch";
+        const unsigned notch = planes >= 3 ? static_cast<unsigned>(rng_.range(1, planes - 2)) : 0;
+        const double set_share = rng_.chance(0.5) ? 1.0 : 0.75;
+        const unsigned low = notch > 6 ? notch - 6 : 0;
+        for (auto& m : magnitude) {
+          if (rng_.chance(0.4)) continue;
+          m = 1u << (planes - 1);
+          if (notch > 0 && rng_.chance(set_share)) m |= 1u << notch;
+          if (low > 0) m |= static_cast<uint32_t>(rng_.below(1u << low));
+        }
+        break;
+      }
     }
     if (planes > 0) {
       const size_t at = rng_.below(count);
@@ -1003,45 +1055,24 @@ class Bench : public fj::Agent {
       return;
     }
 
-    // layers: exact in the reversible path; in the irreversible one some subband weight must explain them
-    std::array<unsigned, kLayers> planes{};
-    bool layers_ok = true;
-    for (unsigned l = 0; l < kLayers; ++l) {
-      const unsigned passes = seen.layer_passes[l];
-      if (passes != 0 && (passes % 3 != 1)) layers_ok = false;
-      planes[l] = passes == 0 ? 0 : (passes + 2) / 3;
+    // The irreversible path adds the subband weight to every slope
+    int64_t weight = 0;
+    if (f.cfg.irreversible) {
+      weight = model::rdest_subband_weight(f.cfg, b->shape.resolution, b->shape.band);
+      stats.weight_min = std::min(stats.weight_min, weight);
+      stats.weight_max = std::max(stats.weight_max, weight);
     }
-    model::RdestDecision expected;
-    if (!f.cfg.irreversible) {
-      expected = model::rdest_decide(f.cfg, threshold, b->shape, 0);
-    } else {
+    const model::RdestDecision expected = model::rdest_decide(f.cfg, threshold, b->shape, weight);
+    if (f.cfg.irreversible) {
       ++stats.irreversible_blocks;
-      int64_t low = 0, high = 0;
-      const bool found = layers_ok && model::rdest_weight_range(f.cfg, threshold, b->shape, planes, low, high);
-      if (!found) {
-        expected = model::rdest_decide(f.cfg, threshold, b->shape, 0);
-        describe(*b, threshold, seen);
-        checker_.error("ch%u frame %u tile %u block %u: no subband weight gives layer passes %u %u %u %u",
-                       f.channel, f.sequence, b->tile, b->index, seen.layer_passes[0], seen.layer_passes[1],
-                       seen.layer_passes[2], seen.layer_passes[3]);
-        return;
+      ++stats.irreversible_levels[f.cfg.levels];
+      const unsigned last = expected.layer_planes[f.cfg.layers - 1];
+      if (last > 0 && last < b->shape.num_planes) {
+        ++stats.partial_cuts;
+        ++stats.weighted_cuts[f.cfg.levels];
       }
-      // judged at the end, against the weight most blocks of the subband agree on
-      char text[400];
-      std::snprintf(text, sizeof(text),
-                    "ch%u seq %u tile %u block %u (%ux%u N %u, %u layers, offsets 0x%08x, threshold %d, passes %u %u "
-                    "%u %u, cycle %" PRIu64 ")",
-                    f.channel, f.sequence, b->tile, b->index, b->shape.width, b->shape.height, b->shape.num_planes,
-                    f.cfg.layers, f.cfg.layer_offset, threshold, seen.layer_passes[0], seen.layer_passes[1],
-                    seen.layer_passes[2], seen.layer_passes[3], now_);
-      weights_[WeightKey(f.pool, b->component, b->shape.resolution, b->shape.band)].push_back(
-          WeightBlock{low, high, threshold, text});
-      std::array<unsigned, kLayers> full = planes;
-      for (unsigned l = f.cfg.layers; l < kLayers; ++l) full[l] = planes[f.cfg.layers - 1];
-      expected = model::rdest_decide_from_layers(f.cfg, b->shape, full);
-      const unsigned last = planes[f.cfg.layers - 1];
-      if (last > 0 && last < b->shape.num_planes) ++stats.partial_cuts;
-      if (planes[0] != last) ++stats.layer_splits;
+      if (expected.layer_planes[0] != last) ++stats.layer_splits;
+      count_gaps(f.cfg, threshold, b->shape, weight);
     }
 
     // statistics of the stimulus
@@ -1056,7 +1087,8 @@ class Bench : public fj::Agent {
     const std::string where = "ch" + std::to_string(f.channel) + " seq " + std::to_string(f.sequence) + " slot " +
                               std::to_string(b->slot) + " " + std::to_string(b->shape.width) + "x" +
                               std::to_string(b->shape.height) + " N " + std::to_string(b->shape.num_planes) + " (" +
-                              (f.cfg.irreversible ? "9/7" : "5/3") + ", threshold " + std::to_string(threshold) + ")";
+                              (f.cfg.irreversible ? "9/7, weight " + std::to_string(weight) : std::string("5/3")) +
+                              ", threshold " + std::to_string(threshold) + ")";
     unsigned errors = 0;
     auto field = [&](const char* name, uint64_t value, uint64_t want) {
       if (value == want) return;
@@ -1088,6 +1120,31 @@ class Bench : public fj::Agent {
       field(work_name.c_str(), seen.job_work[j], expected.job_work[j]);
     }
     if (errors) describe(*b, threshold, seen);
+  }
+
+  // Layers whose lowest plane at or above the threshold lies below a plane that misses it
+  void count_gaps(const model::RdestFrame& cfg, int16_t threshold, const model::RdestBlock& shape, int64_t weight) {
+    for (unsigned l = 0; l < cfg.layers && l < kLayers; ++l) {
+      const int64_t limit = model::rdest_layer_threshold(cfg, threshold, l);
+      bool missed_lowest = false;
+      bool missed_low = false;
+      bool gap_lowest = false;
+      bool gap_low = false;
+      for (int p = static_cast<int>(shape.num_planes) - 1; p >= 0; --p) {
+        const int64_t base = model::rdest_plane_slope(shape.stats, static_cast<unsigned>(p));
+        const int64_t slope = base == model::kRdestLowestSlope ? base : base + weight;
+        if (slope >= limit) {
+          gap_lowest = gap_lowest || missed_lowest;
+          gap_low = gap_low || missed_low;
+        } else if (base == model::kRdestLowestSlope) {
+          missed_lowest = true;
+        } else {
+          missed_low = true;
+        }
+      }
+      if (gap_lowest) ++stats.gaps_lowest;
+      if (gap_low) ++stats.gaps_low;
+    }
   }
 
   void describe(const Block& b, int16_t threshold, const Seen& seen) {
@@ -1138,8 +1195,7 @@ class Bench : public fj::Agent {
   std::deque<Pending> pipe_;
   uint32_t memory_[kChannels][kContexts][kContextSpace];
   model::RdestThresholds thresholds_;
-  std::array<IrreversibleSetting, 4> settings_;
-  std::map<WeightKey, std::vector<WeightBlock>> weights_;
+  std::array<IrreversibleSetting, 1> settings_;
   Seen previous_{};
   bool previous_valid_ = false;
   unsigned described_ = 0;
@@ -1307,6 +1363,7 @@ int main(int argc, char** argv) {
   }
   sim.step(40);
   bench.check_drained();
-  bench.check_weights();
+  bench.check_level_counts();
+  bench.check_gap_counts();
   return sim.finish();
 }
