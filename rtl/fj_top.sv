@@ -181,7 +181,8 @@ module fj_top
       .tile_in  (fetched_tile),
       .sample_in(sample),
       .tile_out (transformed_tile),
-      .coef_out (coef)
+      .coef_out (coef),
+      .event_out(unit_event[EventSourceDwt])
   );
 
   // quantizer, coefficient spill, block read-back and slots
@@ -192,6 +193,7 @@ module fj_top
       .coef_in        (coef),
       .spill_wr       (mem_wr[WriteClientSpill]),
       .readback_rd    (mem_rd[ReadClientReadback]),
+      .ctx_rd         (ctx_rd[ContextReaderCbuild]),
       .slot_request   (slot_request),
       .slot_grant     (slot_grant),
       .fill_start     (fill_start),
@@ -253,12 +255,6 @@ module fj_top
       .alloc    (alloc),
       .event_out(unit_event[EventSourceMq])
   );
-
-  // The quantizer's frame-context reader idles until the irreversible steps are read
-  assign ctx_rd[ContextReaderCbuild].req_valid = 1'b0;
-  assign ctx_rd[ContextReaderCbuild].req_channel = '0;
-  assign ctx_rd[ContextReaderCbuild].req_context = '0;
-  assign ctx_rd[ContextReaderCbuild].req_word = '0;
 
   // per-frame budget and trimming
   fj_rate u_rate (

@@ -1,4 +1,6 @@
 rtl/cbuild/fj_cbuild_spill_pkg.sv
+rtl/cbuild/fj_cbuild_spill_steps.sv
+rtl/cbuild/fj_cbuild_spill_quant_lane.sv
 rtl/cbuild/fj_cbuild_spill_quant.sv
 rtl/cbuild/fj_cbuild_spill_geometry.sv
 rtl/cbuild/fj_cbuild_spill_pack.sv

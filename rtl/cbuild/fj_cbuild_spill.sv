@@ -2,8 +2,9 @@
 // at a time and writes every code-block densely to its region of the tile's
 // coefficient area, one nine-beat burst per group of 64 words. A tile starts
 // with its subband table, built in a few dozen cycles after the tile message,
-// and the next tile message is taken once the last beat has left the packing
-// pipeline. Progress is reported per block row as write responses return.
+// while the step table of a 9/7 tile is formed alongside. The next tile
+// message is taken once the last beat has left the packing pipeline, and
+// progress is reported per block row as write responses return.
 module fj_cbuild_spill
   import fj_pkg::*;
   import fj_cbuild_spill_pkg::*;
@@ -13,6 +14,7 @@ module fj_cbuild_spill
           fj_stream_if.dst    tile_in,
           fj_stream_if.dst    coef_in,
           fj_mem_wr_if.client spill_wr,
+          fj_ctx_rd_if.reader ctx_rd,
           fj_pulse_if.src     progress,
           fj_pulse_if.src     tile_spilled,
           fj_pulse_if.src     poison,
@@ -34,6 +36,11 @@ module fj_cbuild_spill
   logic                              tile_room;
   channel_t                          channel_q;
   logic                              block_32_q;
+  logic                              irreversible_q;
+  logic                              geometry_seen_q;
+  logic                              steps_ready;
+  quant_param_t    [NumSubbands-1:0] quant_params;
+  logic                              quant_open_q;
   addr_t                             coef_base_q;
   tile_ref_t                         tile_ref;
   logic                              geometry_done;
@@ -50,6 +57,12 @@ module fj_cbuild_spill
   logic                              coef_valid;
   logic                              coef_ready;
   coef_beat_t                        coef;
+  logic                              quant_valid;
+  logic                              quant_ready;
+  quant_beat_t                       quant_beat;
+  logic                              quant_idle;
+  logic                              quant_last_taken;
+  logic                              stream_start;
   logic                              pack_idle;
   logic                              clip;
   logic                              tile_last_taken;
@@ -68,7 +81,7 @@ module fj_cbuild_spill
 
   // Tile sequencing
   assign tile_cmd = tile_cmd_t'(tile_in.data);
-  assign tile_in.ready = rst_n && state_q == TILE_IDLE && pack_idle && tile_room;
+  assign tile_in.ready = rst_n && state_q == TILE_IDLE && pack_idle && quant_idle && tile_room;
   assign tile_fire = tile_in.valid && tile_in.ready;
   assign tile_ref = '{
           channel: tile_cmd.channel,
@@ -82,7 +95,7 @@ module fj_cbuild_spill
     end else begin
       case (state_q)
         TILE_IDLE:     if (tile_fire) state_q <= TILE_GEOMETRY;
-        TILE_GEOMETRY: if (geometry_done) state_q <= TILE_STREAM;
+        TILE_GEOMETRY: if (stream_start) state_q <= TILE_STREAM;
         TILE_STREAM:   if (tile_last_taken) state_q <= TILE_IDLE;
         default:       state_q <= TILE_IDLE;
       endcase
@@ -91,11 +104,43 @@ module fj_cbuild_spill
 
   always_ff @(posedge clk) begin
     if (tile_fire) begin
-      channel_q   <= tile_cmd.channel;
-      block_32_q  <= tile_cmd.cfg.block_32;
+      channel_q <= tile_cmd.channel;
+      block_32_q <= tile_cmd.cfg.block_32;
       coef_base_q <= tile_cmd.coef_base;
+      irreversible_q <= tile_cmd.cfg.filter == FILTER_97;
     end
   end
+
+  // A 9/7 tile streams once both tables stand
+  assign stream_start = state_q == TILE_GEOMETRY && (geometry_done || geometry_seen_q) &&
+      (!irreversible_q || steps_ready);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      geometry_seen_q <= 1'b0;
+      quant_open_q    <= 1'b0;
+    end else begin
+      if (tile_fire || stream_start) geometry_seen_q <= 1'b0;
+      else if (geometry_done) geometry_seen_q <= 1'b1;
+      if (stream_start) quant_open_q <= 1'b1;
+      else if (quant_last_taken) quant_open_q <= 1'b0;
+    end
+  end
+
+  // Step table
+  fj_cbuild_spill_steps u_steps (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .tile_valid       (tile_in.valid),
+      .tile_channel     (tile_cmd.channel),
+      .tile_context     (tile_cmd.context_id),
+      .tile_first       (tile_cmd.first_tile),
+      .tile_irreversible(tile_cmd.cfg.filter == FILTER_97),
+      .tile_fire        (tile_fire),
+      .ctx_rd           (ctx_rd),
+      .ready            (steps_ready),
+      .params           (quant_params)
+  );
 
   // Subband table
   fj_cbuild_spill_geometry u_geometry (
@@ -131,19 +176,37 @@ module fj_cbuild_spill
       .out_data (coef)
   );
 
-  // Quantizer and packing
+  // Quantizer. Beats of the next tile wait until its tables stand.
+  fj_cbuild_spill_quant u_quant (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .enable      (quant_open_q),
+      .irreversible(irreversible_q),
+      .params      (quant_params),
+      .in_valid    (coef_valid),
+      .in_ready    (coef_ready),
+      .in_beat     (coef),
+      .out_valid   (quant_valid),
+      .out_ready   (quant_ready),
+      .out_beat    (quant_beat),
+      .clip        (clip),
+      .idle        (quant_idle)
+  );
+
+  assign quant_last_taken = coef_valid && coef_ready && coef.tile_last;
+
+  // Packing
   fj_cbuild_spill_pack u_pack (
       .clk            (clk),
       .rst_n          (rst_n),
       .enable         (state_q == TILE_STREAM),
       .block_32       (block_32_q),
       .coef_base      (coef_base_q),
-      .coef_valid     (coef_valid),
-      .coef_ready     (coef_ready),
-      .coef           (coef),
+      .coef_valid     (quant_valid),
+      .coef_ready     (quant_ready),
+      .coef           (quant_beat),
       .lookup_id      (lookup_id),
       .lookup_entry   (lookup_entry),
-      .clip           (clip),
       .tile_last_taken(tile_last_taken),
       .idle           (pack_idle),
       .entry_valid    (entry_valid),

@@ -1,4 +1,4 @@
-// Packs coefficient beats into the beats of each block column's current
+// Packs quantized beats into the beats of each block column's current
 // group. A beat is split in two where it straddles a block column. Each
 // column keeps its partial beat and position in a state RAM that we read,
 // update and write back, with the two most recent updates forwarded, so beats
@@ -16,13 +16,9 @@ module fj_cbuild_spill_pack
     input  addr_t          coef_base,
     input  logic           coef_valid,
     output logic           coef_ready,
-    // verilator lint_off UNUSEDSIGNAL
-    // band_last is implied by the subband's last row and row_last
-    input  coef_beat_t     coef,
-    // verilator lint_on UNUSEDSIGNAL
+    input  quant_beat_t    coef,
     output subband_id_t    lookup_id,
     input  subband_entry_t lookup_entry,
-    output logic           clip,
     output logic           tile_last_taken,
     output logic           idle,
     output logic           entry_valid,
@@ -36,8 +32,6 @@ module fj_cbuild_spill_pack
   localparam int unsigned ColumnXW = TileWidthW + 1;
 
   // Stage A: quantized beat
-  coef_word_t                         word_in          [2];
-  logic           [              1:0] clip_in;
   logic                               a_load;
   logic                               a_done;
   logic                               a_valid_q;
@@ -159,15 +153,6 @@ module fj_cbuild_spill_pack
   logic           [  EntryCountW-1:0] entry_count;
   logic           [    InFlightW-1:0] in_flight;
 
-  // Quantizers
-  for (genvar i = 0; i < 2; i++) begin : g_quant
-    fj_cbuild_spill_quant u_quant (
-        .coef(coef.coef[i]),
-        .word(word_in[i]),
-        .clip(clip_in[i])
-    );
-  end
-
   // Stage A
   assign coef_ready = enable && (!a_valid_q || a_done);
   assign a_load = coef_valid && coef_ready;
@@ -188,8 +173,8 @@ module fj_cbuild_spill_pack
 
   always_ff @(posedge clk) begin
     if (a_load) begin
-      a_word_q[0]    <= word_in[0];
-      a_word_q[1]    <= coef.second_valid ? word_in[1] : '0;
+      a_word_q[0]    <= coef.word[0];
+      a_word_q[1]    <= coef.word[1];
       a_two_q        <= coef.second_valid;
       a_component_q  <= coef.component;
       a_resolution_q <= coef.resolution;
@@ -202,7 +187,6 @@ module fj_cbuild_spill_pack
     end
   end
 
-  assign clip = a_load && (clip_in[0] || (coef.second_valid && clip_in[1]));
   assign tile_last_taken = a_load && coef.tile_last;
 
   // Column straddle, split into two one-word pieces

@@ -97,6 +97,48 @@ package fj_cbuild_spill_pkg;
     group_meta_t meta;
   } burst_t;
 
+  // Irreversible quantizer. A step field holds the exponent in its top five
+  // bits and the mantissa below. The reciprocal floor(2^35 / (2048 + u)) takes
+  // 25 bits, and the product of an 18-bit magnitude with it 42 bits.
+  localparam int unsigned StepW = 16;
+  localparam int unsigned StepMantissaW = 11;
+  localparam int unsigned StepExponentW = 5;
+  localparam int unsigned GuardW = 3;
+  localparam int unsigned RecipW = 25;
+  localparam int unsigned RecipRemainderW = StepMantissaW + 1;
+  localparam int unsigned RecipCountW = 5;
+  localparam int unsigned QuantShiftW = 6;
+  localparam int unsigned QuantShiftBase = 38;
+  localparam int unsigned ProductW = CoefW + RecipW - 1;
+  localparam int unsigned ProductLowW = 16;
+  localparam int unsigned StepWords = NumSubbands / 2;
+
+  // The reversible path multiplies by 2^24 and shifts it out again, so the
+  // integer passes through the same datapath and clips at 16 magnitude bits
+  localparam logic [RecipW-1:0] ReversibleRecip = RecipW'(1) << (RecipW - 1);
+  localparam logic [QuantShiftW-1:0] ReversibleShift = QuantShiftW'(RecipW - 1);
+  localparam logic [PlaneW-1:0] ReversiblePlanes = PlaneW'(MagW);
+
+  // Quantizer setting of one subband
+  typedef struct packed {
+    logic [RecipW-1:0]      recip;
+    logic [QuantShiftW-1:0] shift;
+    logic [PlaneW-1:0]      planes;
+  } quant_param_t;
+
+  // Two quantized words of one subband row, quantizer to pack
+  typedef struct packed {
+    coef_word_t [1:0]       word;
+    logic                   second_valid;
+    logic [ComponentW-1:0]  component;
+    logic [LevelW-1:0]      resolution;
+    band_e                  band;
+    logic [TileWidthW-1:0]  x;
+    logic [TileHeightW-1:0] y;
+    logic                   row_last;
+    logic                   tile_last;
+  } quant_beat_t;
+
   // Subband number clamped to the table, so that a read with component 3 in
   // the high bits never passes the end of the 48 entries
   function automatic subband_id_t subband_slot(subband_id_t id);

@@ -6,6 +6,8 @@
 // while the deeper levels drain. The merge puts the subbands of all levels
 // onto one coefficient stream, one tile at a time. The filter and the level
 // count come with each tile, so they can change from one tile to the next.
+// A saturated 9/7 value travels to the merge with its tile's tokens and
+// raises the sticky CLIP event of the tile's channel when the tile ends.
 module fj_dwt
   import fj_pkg::*;
   import fj_dwt_pkg::*;
@@ -15,7 +17,8 @@ module fj_dwt
           fj_stream_if.dst tile_in,
           fj_stream_if.dst sample_in,
           fj_stream_if.src tile_out,
-          fj_stream_if.src coef_out
+          fj_stream_if.src coef_out,
+          fj_event_if.src  event_out
 );
 
   localparam int unsigned RouteDepth = 4;
@@ -79,13 +82,15 @@ module fj_dwt
   logic                          bypass_out_valid;
   logic                          bypass_out_ready;
   merge_entry_t                  bypass_out;
-  // Saturated 9/7 coefficients. The unit has no event port, so only the
-  // bound checker reads them.
+  // Saturated 9/7 values, counted by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   logic         [ MaxLevels-1:0] level_clip;
   logic                          bypass_clip;
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                          clip;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                          clip_valid;
+  channel_t                      clip_channel;
+  events_t                       clip_events;
   logic         [NumSources-1:0] source_valid;
   logic         [NumSources-1:0] source_ready;
   merge_entry_t                  source_data          [NumSources];
@@ -382,7 +387,18 @@ module fj_dwt
       .tile_out_busy (tile_out.valid),
       .coef_valid    (merge_coef_valid),
       .coef_ready    (merge_coef_ready),
-      .coef_data     (merge_coef)
+      .coef_data     (merge_coef),
+      .clip_valid    (clip_valid),
+      .clip_channel  (clip_channel)
   );
+
+  // Clip event of the tile's channel
+  always_comb begin
+    clip_events      = '0;
+    clip_events.clip = 1'b1;
+  end
+
+  assign event_out.valid = clip_valid;
+  assign event_out.data  = '{channel: clip_channel, events: clip_events};
 
 endmodule

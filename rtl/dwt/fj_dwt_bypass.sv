@@ -27,6 +27,7 @@ module fj_dwt_bypass
   logic [TileHeightW-1:0] y_q           [NumComponents];
   logic [TileHeightW-1:0] line_y;
   logic                   take;
+  logic                   clip_sticky_q;
 
   assign in_ready = rst_n && desc_valid && !end_pending_q && out_ready;
   assign take = in_valid && in_ready;
@@ -51,6 +52,7 @@ module fj_dwt_bypass
     out_data.beat.band_last = in_data.line_last &&
         line_y == desc.comp[component_slot(in_data.component)].height - 1'b1;
     out_data.tile_end = end_pending_q;
+    out_data.clip = end_pending_q && clip_sticky_q;
     out_valid = end_pending_q || in_valid && desc_valid && in_data.has_data;
   end
 
@@ -59,6 +61,13 @@ module fj_dwt_bypass
   assign clip = take && in_data.has_data && desc.filter == FILTER_97 && pair_clips(
       in_data.sample, in_data.second_valid
   );
+
+  // The tile's token carries its saturation
+  always_ff @(posedge clk) begin
+    if (!rst_n) clip_sticky_q <= 1'b0;
+    else if (end_pending_q && out_ready) clip_sticky_q <= 1'b0;
+    else if (clip) clip_sticky_q <= 1'b1;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

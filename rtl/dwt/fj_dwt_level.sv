@@ -75,6 +75,28 @@ module fj_dwt_level
   logic                      high_almost_full;
   logic                      ll_almost_full;
 
+  // Saturation per tile. Each stage's clip comes with the data word that
+  // leaves it, so a token collects what its tile saw at that stage.
+  logic                      vert_token;
+  logic                      horz_token;
+  logic                      vert_sticky_q;
+  logic                      horz_sticky_q;
+  logic                      token_clip_q;
+  logic                      token_flag;
+  logic                      low_round;
+  logic                      high_round;
+  logic                      low_round_q;
+  logic                      high_round_q;
+  // FIFO status, read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                      flag_in_ready;
+  logic                      flag_valid;
+  logic         [       2:0] flag_count;
+  logic                      flag_full;
+  logic                      flag_empty;
+  logic                      flag_almost_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // FIFO status; the ready lines are read by the bound checker only, because
   // the column stage never starts a word without room for its output
   /* verilator lint_off UNUSEDSIGNAL */
@@ -205,6 +227,7 @@ module fj_dwt_level
     entry.beat.band_last    = pack.band_last;
     entry.beat.tile_last    = 1'b0;
     entry.tile_end          = pack.tile_end;
+    entry.clip              = 1'b0;
     if (high) begin
       entry.beat.band       = pack.high_line ? BAND_HH : BAND_HL;
       entry.beat.resolution = pack.resolution;
@@ -216,21 +239,75 @@ module fj_dwt_level
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign low_entry  = to_entry(low_pack, 1'b0);
-  assign high_entry = to_entry(high_pack, 1'b1);
+  always_comb begin
+    low_entry       = to_entry(low_pack, 1'b0);
+    low_entry.clip  = low_pack.tile_end && (token_clip_q || low_round_q);
+    high_entry      = to_entry(high_pack, 1'b1);
+    high_entry.clip = high_pack.tile_end && (token_clip_q || high_round_q);
+  end
 
   // Saturation on the way to the coefficient grid
+  assign low_round = low_push && !low_pack.tile_end && low_pack.filter == FILTER_97 && pair_clips(
+      low_pack.sample, low_pack.second_valid
+  );
+  assign high_round = high_push && !high_pack.tile_end && high_pack.filter == FILTER_97 && pair_clips(
+      high_pack.sample, high_pack.second_valid
+  );
+
   always_ff @(posedge clk) begin
     if (!rst_n) round_clip <= 1'b0;
-    else
-      round_clip <= low_push && !low_pack.tile_end && low_pack.filter == FILTER_97 && pair_clips(
-          low_pack.sample, low_pack.second_valid
-      ) || high_push && !high_pack.tile_end && high_pack.filter == FILTER_97 && pair_clips(
-          high_pack.sample, high_pack.second_valid
-      );
+    else round_clip <= low_round || high_round;
   end
 
   assign clip = vert_clip || horz_clip || round_clip;
+
+  // Clip flags per tile. The row stage may hold more than one token, so the
+  // column stage's flag waits for its token in a small FIFO. Both packers
+  // pass the row stage's token on in the cycle after it.
+  assign vert_token = vword_valid && vword.tile_end;
+  assign horz_token = hout_valid && hout.tile_end;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      vert_sticky_q <= 1'b0;
+      horz_sticky_q <= 1'b0;
+      token_clip_q  <= 1'b0;
+      low_round_q   <= 1'b0;
+      high_round_q  <= 1'b0;
+    end else begin
+      if (vert_token) vert_sticky_q <= 1'b0;
+      else if (vert_clip) vert_sticky_q <= 1'b1;
+      if (horz_token) begin
+        horz_sticky_q <= 1'b0;
+        token_clip_q  <= token_flag || horz_sticky_q;
+      end else if (horz_clip) begin
+        horz_sticky_q <= 1'b1;
+      end
+      if (low_push && low_pack.tile_end) low_round_q <= 1'b0;
+      else if (low_round) low_round_q <= 1'b1;
+      if (high_push && high_pack.tile_end) high_round_q <= 1'b0;
+      else if (high_round) high_round_q <= 1'b1;
+    end
+  end
+
+  fj_fifo #(
+      .WIDTH  (1),
+      .DEPTH  (4),
+      .STORAGE("flops")
+  ) u_flag_fifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (vert_token),
+      .in_ready   (flag_in_ready),
+      .in_data    (vert_sticky_q),
+      .out_valid  (flag_valid),
+      .out_ready  (horz_token),
+      .out_data   (token_flag),
+      .count      (flag_count),
+      .full       (flag_full),
+      .empty      (flag_empty),
+      .almost_full(flag_almost_full)
+  );
 
   always_comb begin
     ll_entry.sample       = low_pack.sample;

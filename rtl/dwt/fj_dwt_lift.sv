@@ -70,17 +70,18 @@ module fj_dwt_lift
   // Each negated term is an inverted shift, and its +1 joins the rounding constant
   localparam longint Constant = (longint'(1) << (LiftFracW - 1)) + 2 * negatives(Magnitude, Sign);
 
-  wide_t                 terms        [Terms];
-  wide_t                 sum_word;
-  wide_t                 carry_word;
-  wide_t                 sum_q;
-  wide_t                 carry_q;
-  logic                  low_carry;
-  logic                  low_carry_q;
-  logic  [    HighW-1:0] sum_high_q;
-  logic  [    HighW-1:0] carry_high_q;
-  logic  [    HighW-1:0] total;
-  logic  [LiftFracW-1:0] low_unused;
+  wide_t                   terms        [Terms];
+  wide_t                   sum_word;
+  wide_t                   carry_word;
+  wide_t                   sum_q;
+  wide_t                   carry_q;
+  logic                    low_carry;
+  logic                    low_carry_q;
+  logic  [      HighW-1:0] sum_high_q;
+  logic  [      HighW-1:0] carry_high_q;
+  logic  [      HighW-1:0] total;
+  logic  [  LiftFracW-1:0] low_unused;
+  logic  [HighW-SampleW:0] top_q;
 
   // Shift-add terms of prev and next, the base and the constant
   for (genvar i = 0; i < DigitSpan; i++) begin : g_digit
@@ -144,14 +145,16 @@ module fj_dwt_lift
   always_ff @(posedge clk) begin
     if (!total[HighW-1] && total[HighW-2:SampleW-1] != '0) begin
       result <= sample_t'({1'b0, {(SampleW - 1) {1'b1}}});
-      clip   <= 1'b1;
     end else if (total[HighW-1] && total[HighW-2:SampleW-1] != '1) begin
       result <= sample_t'({1'b1, {(SampleW - 1) {1'b0}}});
-      clip   <= 1'b1;
     end else begin
       result <= total[SampleW-1:0];
-      clip   <= 1'b0;
     end
+    top_q <= total[HighW-1:SampleW-1];
   end
+
+  // The saturation flag is decoded from the registered top bits, so that it
+  // leaves with the result but stays off the adder's critical path
+  assign clip = top_q != '0 && top_q != '1;
 
 endmodule

@@ -3,7 +3,8 @@
 // every one of them shows its tile-end token. One beat is always held back,
 // so that the tile's last beat can carry tile_last. No beat leaves while the
 // tile command still waits at the unit's output, so the consumer always has
-// the command before the first beat.
+// the command before the first beat. A tile whose tokens report a saturated
+// 9/7 value raises CLIP for its channel when it ends.
 module fj_dwt_merge
   import fj_pkg::*;
   import fj_dwt_pkg::*;
@@ -22,7 +23,9 @@ module fj_dwt_merge
     input  logic                          tile_out_busy,
     output logic                          coef_valid,
     input  logic                          coef_ready,
-    output coef_beat_t                    coef_data
+    output coef_beat_t                    coef_data,
+    output logic                          clip_valid,
+    output channel_t                      clip_channel
 );
 
   localparam int unsigned SourceW = $clog2(NumSources);
@@ -45,6 +48,8 @@ module fj_dwt_merge
   logic                        can_send;
   logic                        take;
   logic                        finish;
+  logic       [NumSources-1:0] token_clip;
+  channel_t                    channel_q;
 
   // Sources of a tile
   always_comb begin
@@ -69,8 +74,9 @@ module fj_dwt_merge
   // Beats
   always_comb begin
     for (int i = 0; i < NumSources; i++) begin
-      at_end[i]  = source_valid[i] && source_data[i].tile_end;
-      request[i] = active_q && mask_q[i] && source_valid[i] && !source_data[i].tile_end;
+      at_end[i]     = source_valid[i] && source_data[i].tile_end;
+      token_clip[i] = at_end[i] && mask_q[i] && source_data[i].clip;
+      request[i]    = active_q && mask_q[i] && source_valid[i] && !source_data[i].tile_end;
     end
   end
 
@@ -126,6 +132,20 @@ module fj_dwt_merge
 
   always_ff @(posedge clk) begin
     if (take) held_q <= granted;
+  end
+
+  // Saturation report of the tile
+  always_ff @(posedge clk) begin
+    if (tile_ready) channel_q <= tile.cmd.channel;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) clip_valid <= 1'b0;
+    else clip_valid <= finish && token_clip != '0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (finish) clip_channel <= channel_q;
   end
 
   assign coef_valid = held_valid_q && (take || finish);

@@ -67,10 +67,12 @@ package fj_dwt_pkg;
     logic                            tile_end;
   } line_beat_t;
 
-  // Coefficient beat on its way to the merge, or a tile-end token
+  // Coefficient beat on its way to the merge, or a tile-end token. A token
+  // carries clip when a 9/7 value of its tile saturated on that stream.
   typedef struct packed {
     coef_beat_t beat;
     logic       tile_end;
+    logic       clip;
   } merge_entry_t;
 
   // Tile as the merge sees it

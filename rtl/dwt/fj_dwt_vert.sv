@@ -362,6 +362,10 @@ module fj_dwt_vert
     automatic logic [LineCountW-1:0] k = mode_q == MODE_FLUSH ? flush_k : line_k;
     automatic logic even = !(geom.y_odd ^ k[0]);
     op97 = op;
+    // Only a data word lifts its input. A flush line or the token would
+    // otherwise lift whatever waits in the word register, possibly the next
+    // tile's first word, and report its saturation for this tile.
+    if (mode_q != MODE_DATA) op97.tag.sample = '0;
     op97.read_temporal = 1'b0;
     op97.read_data = 1'b0;
     op97.write_temporal = 1'b0;

@@ -65,9 +65,10 @@ package fj_pkg;
   localparam int unsigned ContextReaderOut = 4;
   localparam int unsigned ContextReaderCbuild = 5;
   // Event and completion sources into fj_csr
-  localparam int unsigned NumEventSources = 2;
+  localparam int unsigned NumEventSources = 3;
   localparam int unsigned EventSourceCbuild = 0;
   localparam int unsigned EventSourceMq = 1;
+  localparam int unsigned EventSourceDwt = 2;
   localparam int unsigned NumComplSources = 2;
   localparam int unsigned ComplSourceSched = 0;
   localparam int unsigned ComplSourceOut = 1;

@@ -14,6 +14,7 @@
 
 #include "Vfj_cbuild_tb.h"
 #include "axi_mem.h"
+#include "context_port.h"
 #include "fj_model_dwt.h"
 #include "fj_model_frame.h"
 #include "fj_model_spill.h"
@@ -25,6 +26,7 @@ namespace {
 using Top = Vfj_cbuild_tb;
 using fj::Rng;
 using fj::Tick;
+using fj::cbuild::QuantSetting;
 namespace model = fj::model;
 
 constexpr unsigned kChannels = 8;
@@ -109,6 +111,8 @@ struct TileSpec {
   Pattern pattern = kNoise;
   bool write_error = false;  // an error range on part of its coefficient area
   bool read_error = false;
+  bool irreversible = false;  // 9/7: coefficients are 18-bit words, quantized with the frame's steps
+  QuantSetting quant;
 };
 
 struct Tile;
@@ -269,7 +273,35 @@ std::unique_ptr<Tile> make_tile(const TileSpec& spec, uint64_t coef_base, uint64
       }
     }
   }
-  tile->area = model::spill_tile(tile->geometry, components);
+  // 9/7: the beats carry 18-bit words, and the area holds them quantized by the model
+  std::vector<model::Decomposition> quantized = components;
+  int64_t quantizer_clips = 0;
+  if (spec.irreversible) {
+    static const int32_t edges[] = {kCoefMax, kCoefMin, kCoefMin + 1, 65535, -65536, 16384, -16383, 1, -1, 0};
+    for (size_t c = 0; c < components.size(); ++c) {
+      for (size_t s = 0; s < components[c].subbands.size(); ++s) {
+        model::SubbandCoefficients& raw = components[c].subbands[s];
+        model::SubbandCoefficients& out = quantized[c].subbands[s];
+        const int subband = model::quantizer_subband(raw.resolution, raw.band);
+        const uint16_t step = spec.quant.steps[static_cast<size_t>(subband)];
+        const int gain = model::quantizer_gain(raw.band);
+        for (size_t i = 0; i < raw.values.values.size(); ++i) {
+          int32_t& value = raw.values.values[i];
+          const uint64_t pick = rng.below(100);
+          if (pick < 45) value = static_cast<int32_t>(rng.range(0, kCoefMax - kCoefMin)) + kCoefMin;
+          else if (pick < 85)
+            value = static_cast<int32_t>(rng.below(1u << (1 + rng.below(17)))) * (rng.chance(0.5) ? -1 : 1);
+          else value = edges[rng.below(sizeof(edges) / sizeof(edges[0]))];
+          bool clipped = false;
+          out.values.values[i] =
+              model::quantize_irreversible(value, step, gain, static_cast<int>(spec.quant.guard), &clipped);
+          quantizer_clips += clipped ? 1 : 0;
+        }
+      }
+    }
+  }
+  tile->area = model::spill_tile(tile->geometry, quantized);
+  tile->area.clipped += quantizer_clips;
   tile->area_bytes = tile->area.bytes.size();
   make_beats(*tile, components, rng);
 
@@ -303,10 +335,11 @@ std::unique_ptr<Tile> make_tile(const TileSpec& spec, uint64_t coef_base, uint64
 
   char label[160];
   std::snprintf(label, sizeof(label), "ch%u ctx%u tile %u (%" PRId64 "x%" PRId64 " at %" PRId64 ",%" PRId64
-                ", %s, %d levels, %dx%d, %s)",
+                ", %s, %s, %d levels, %dx%d, %s)",
                 spec.channel, spec.context, spec.tile_index, spec.width, spec.height, spec.x0, spec.y0,
                 spec.format == kFormatMono ? "mono" : spec.format == kFormatYuv444 ? "4:4:4" : "4:2:2",
-                spec.levels, 1 << spec.block_log2, 1 << spec.block_log2, pattern_name(spec.pattern));
+                spec.irreversible ? "9/7" : "5/3", spec.levels, 1 << spec.block_log2, 1 << spec.block_log2,
+                spec.irreversible ? "quantized words" : pattern_name(spec.pattern));
   tile->label = label;
   return tile;
 }
@@ -427,7 +460,7 @@ class Feeder : public fj::Agent {
       top_.tile_in_last_tile = spec.last_tile;
       top_.tile_in_format = spec.format;
       top_.tile_in_mct = 0;
-      top_.tile_in_filter = 0;
+      top_.tile_in_filter = spec.irreversible;
       top_.tile_in_levels = static_cast<unsigned>(spec.levels);
       top_.tile_in_block_32 = spec.block_log2 == 5;
       top_.tile_in_depth = static_cast<unsigned>(spec.depth);
@@ -997,6 +1030,7 @@ class Monitor : public fj::Agent {
 struct Harness {
   fj::Sim<Top>& sim;
   fj::AxiMem& memory;
+  fj::cbuild::ContextPort<Top>& context_port;
   Feeder& feeder;
   Scheduler& scheduler;
   Coders& coders;
@@ -1022,6 +1056,7 @@ struct Harness {
     bench.coder_gap = gaps;
     bench.coder_delay = grant_delay;
     bench.release_delay = grant_delay;
+    context_port.stall = gaps;
   }
 
   // The area lands on or off a 4 KiB boundary; tiles of one channel and context make one frame
@@ -1031,6 +1066,7 @@ struct Harness {
     spec.first_tile = spec.tile_index == 0;
     const uint64_t coef_base = aligned ? next_coef : next_coef + 16 * rng.range(1, 255);
     const uint64_t coded_base = next_coded + 16 * rng.below(64);
+    if (spec.irreversible) context_port.set(spec.channel, spec.context, spec.quant);
     storage.push_back(make_tile(spec, coef_base, coded_base, rng));
     Tile* made = storage.back().get();
     next_coef = (coef_base + made->area_bytes + 0x1fff) & ~uint64_t{0xfff};
@@ -1170,6 +1206,30 @@ TileSpec spec_of(unsigned channel, unsigned context, int64_t x0, int64_t y0, int
   return spec;
 }
 
+// Steps of a 9/7 frame. With extremes, subbands 0 to 3 take the ends of the exponent and
+// mantissa ranges, subband 4 gives Mb = 16 and subband 5 an Mb below 16.
+QuantSetting quant_setting(Rng& rng, unsigned guard, bool extremes) {
+  QuantSetting setting;
+  setting.guard = guard;
+  for (uint16_t& step : setting.steps)
+    step = static_cast<uint16_t>(rng.below(32) << 11 | rng.below(2048));
+  if (extremes) {
+    setting.steps[0] = 0 << 11 | 0;
+    setting.steps[1] = 31 << 11 | 2047;
+    setting.steps[2] = 0 << 11 | 2047;
+    setting.steps[3] = 31 << 11 | 0;
+    setting.steps[4] = static_cast<uint16_t>((17 - guard) << 11 | rng.below(2048));
+    setting.steps[5] = static_cast<uint16_t>(rng.range(1, 8) << 11 | rng.below(2048));
+  }
+  return setting;
+}
+
+TileSpec irreversible_spec(TileSpec spec, const QuantSetting& setting) {
+  spec.irreversible = true;
+  spec.quant = setting;
+  return spec;
+}
+
 // Fill rate at a fixed 400-cycle latency with no backpressure. With held grants the slots wait until
 // the tiles are in DRAM, so only read-back limits the rate.
 void measure(Harness& h, const std::vector<unsigned>& channels, bool backlog) {
@@ -1210,17 +1270,21 @@ int main(int argc, char** argv) {
 
   Bench bench(sim.checker());
   fj::AxiMem memory(FJ_AXI_PORTS(top), sim.checker(), rng.fork(1), config);
+
   Feeder feeder(top, rng.fork(2));
   Scheduler scheduler(top, sim.checker(), bench, rng.fork(3));
   Coders coders(top, sim.checker(), bench, rng.fork(4));
   Monitor monitor(top, sim.checker(), bench);
+  Rng harness_rng = rng.fork(5);
+  fj::cbuild::ContextPort<Top> context_port(top, sim.checker(), rng.fork(6));
   // the monitor sees the handshakes before the memory model takes the edge
   sim.add(feeder);
   sim.add(scheduler);
   sim.add(coders);
   sim.add(monitor);
   sim.add(memory);
-  Harness h{sim, memory, feeder, scheduler, coders, monitor, bench, rng.fork(5)};
+  sim.add(context_port);
+  Harness h{sim, memory, context_port, feeder, scheduler, coders, monitor, bench, harness_rng};
   sim.reset(10);
 
   // Resets in mid-traffic, then sends a tile from the first cycle after reset.
@@ -1266,8 +1330,8 @@ int main(int argc, char** argv) {
     return true;
   };
 
-  // +short=1: the small tile, then a reset in mid-traffic and a tile from the first
-  // cycle after it
+  // +short=1: the small tile, a small 9/7 tile, then a reset in mid-traffic and a tile
+  // from the first cycle after it
   uint64_t short_run = 0;
   sim.plusarg("short", short_run);
 
@@ -1276,6 +1340,11 @@ int main(int argc, char** argv) {
   if (!h.run({h.tile(spec_of(0, 0, 3, 5, 13, 9, kFormatMono, 2, 5, kNoise), false)}, "small tile")) return sim.finish();
   h.end_phase();
   if (short_run) {
+    const QuantSetting setting = quant_setting(h.rng, 2, true);
+    if (!h.run({h.tile(irreversible_spec(spec_of(4, 1, 1, 2, 21, 12, kFormatMono, 2, 5, kNoise), setting), false)},
+               "small 9/7 tile"))
+      return sim.finish();
+    h.end_phase();
     reset_phase(true);
     return sim.finish();
   }
@@ -1316,6 +1385,46 @@ int main(int argc, char** argv) {
     if (!h.run(tiles, "clipping")) return sim.finish();
   }
   h.end_phase();
+
+  // 9/7 frames with steps at the ends of their ranges, GUARD 0 (Mb of -1 for subband 0) and 7,
+  // next to a 5/3 tile and a frame with random steps
+  h.traffic(0.2, 400, 4, kSlots);
+  {
+    const QuantSetting low_guard = quant_setting(h.rng, 0, true);
+    const QuantSetting high_guard = quant_setting(h.rng, 7, true);
+    const QuantSetting random_steps = quant_setting(h.rng, static_cast<unsigned>(h.rng.below(8)), false);
+    const auto lossy = [&](TileSpec spec, const QuantSetting& setting, bool aligned) {
+      return h.tile(irreversible_spec(spec, setting), aligned);
+    };
+    std::vector<Tile*> tiles;
+    tiles.push_back(lossy(spec_of(3, 0, 1, 0, 70, 40, kFormatMono, 5, 5, kNoise), low_guard, false));
+    tiles.push_back(lossy(spec_of(4, 1, 0, 3, 66, 35, kFormatYuv444, 5, 5, kNoise), high_guard, true));
+    tiles.push_back(h.tile(spec_of(5, 0, 0, 0, 40, 40, kFormatMono, 2, 5, kLarge), true));
+    tiles.push_back(lossy(spec_of(3, 0, 71, 0, 33, 40, kFormatMono, 5, 5, kNoise), low_guard, true));
+    tiles.push_back(lossy(spec_of(6, 1, 2, 1, 90, 64, kFormatYuv422, 4, 6, kNoise), random_steps, false));
+    tiles.push_back(lossy(spec_of(4, 0, 5, 5, 17, 9, kFormatMono, 0, 5, kNoise), high_guard, false));
+    if (!h.run(tiles, "irreversible, steps at the ends of their ranges")) return sim.finish();
+  }
+  h.end_phase();
+
+  // Three tiles of one 9/7 frame read its steps once. Then a new frame on the same channel
+  // and context reads its own steps, although the context number is the same.
+  h.traffic(0.3, 200, 4, kSlots);
+  for (unsigned frame = 0; frame < 2; ++frame) {
+    const QuantSetting setting = quant_setting(h.rng, static_cast<unsigned>(h.rng.range(1, 7)), frame == 0);
+    std::vector<Tile*> tiles;
+    for (unsigned t = 0; t < 3; ++t)
+      tiles.push_back(h.tile(irreversible_spec(spec_of(3, 0, 40 * t, 0, 40, 30, kFormatMono, 3, 5, kNoise), setting),
+                             t % 2 == 0));
+    context_port.clear_counts();
+    char what[80];
+    std::snprintf(what, sizeof(what), "irreversible, three tiles of frame %u on channel 3 context 0", frame);
+    if (!h.run(tiles, what)) return sim.finish();
+    sim.check(context_port.reads == fj::cbuild::kStepWords + 1,
+              "cbuild: %s: %" PRIu64 " frame-context reads, expected %u", what, context_port.reads,
+              fj::cbuild::kStepWords + 1);
+    h.end_phase();
+  }
 
   // a write error range on one tile, a read error range on another, a clean tile beside them
   h.traffic(0.2, 400, 4, kSlots);

@@ -43,6 +43,15 @@ module fj_cbuild_tb
     input  logic                   coef_in_band_last,
     input  logic                   coef_in_tile_last,
 
+    // frame-context reads
+    output logic                    ctx_req_valid,
+    input  logic                    ctx_req_ready,
+    output logic [    ChannelW-1:0] ctx_req_channel,
+    output logic [    ContextW-1:0] ctx_req_context,
+    output logic [ContextWordW-1:0] ctx_req_word,
+    input  logic                    ctx_rsp_valid,
+    input  logic [ContextDataW-1:0] ctx_rsp_data,
+
     // slots
     output logic [NumChannels-1:0] slot_request,
     input  logic                   grant_valid,
@@ -164,6 +173,7 @@ module fj_cbuild_tb
   fj_pulse_if #(.T(frame_ref_t)) poison_spill ();
   fj_pulse_if #(.T(frame_ref_t)) poison_readback ();
   fj_event_if event_out ();
+  fj_ctx_rd_if ctx_rd ();
   fj_mem_rd_if rd[NumReadClients] ();
   fj_mem_wr_if wr[NumWriteClients] ();
 
@@ -218,6 +228,15 @@ module fj_cbuild_tb
   assign coef_in.valid = coef_in_valid;
   assign coef_in.data = beat;
   assign coef_in_ready = coef_in.ready;
+
+  // frame-context reads
+  assign ctx_req_valid = ctx_rd.req_valid;
+  assign ctx_req_channel = ctx_rd.req_channel;
+  assign ctx_req_context = ctx_rd.req_context;
+  assign ctx_req_word = ctx_rd.req_word;
+  assign ctx_rd.req_ready = ctx_req_ready;
+  assign ctx_rd.rsp_valid = ctx_rsp_valid;
+  assign ctx_rd.rsp_data = ctx_rsp_data;
 
   // slot grants
   assign slot_grant.valid = grant_valid;
@@ -330,6 +349,7 @@ module fj_cbuild_tb
       .coef_in        (coef_in),
       .spill_wr       (wr[WriteClientSpill]),
       .readback_rd    (rd[ReadClientReadback]),
+      .ctx_rd         (ctx_rd),
       .slot_request   (slot_request),
       .slot_grant     (slot_grant),
       .fill_start     (fill_start),

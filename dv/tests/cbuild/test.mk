@@ -1,4 +1,5 @@
-# fj_cbuild on fj_mem against the spill model: slots, fill ports, reports and the fill rate at 400 cycles
+# fj_cbuild on fj_mem against the spill model: the quantizer of both filters, slots, fill ports, reports
+# and the fill rate at 400 cycles
 TESTS += cbuild_unit
 cbuild_unit_TOP    := fj_cbuild_tb
 cbuild_unit_F      := dv/tests/cbuild/tb.f

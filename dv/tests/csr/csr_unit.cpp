@@ -26,7 +26,7 @@ using fj::model::CsrModel;
 constexpr unsigned kChannels = 8;
 constexpr unsigned kContexts = 2;
 constexpr unsigned kReaders = 6;
-constexpr unsigned kEventSources = 2;
+constexpr unsigned kEventSources = 3;
 constexpr unsigned kComplSources = 2;
 constexpr unsigned kCountW = 3;
 constexpr unsigned kReadLatency = 3;

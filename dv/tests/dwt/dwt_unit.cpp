@@ -8,6 +8,7 @@
 #include <cstdlib>
 #include <deque>
 #include <fstream>
+#include <map>
 #include <memory>
 #include <sstream>
 #include <string>
@@ -34,6 +35,7 @@ enum Filter : unsigned { kFilter53 = 0, kFilter97 = 1 };
 constexpr unsigned kSampleW = 22;
 // 9/7 samples come with 18 - B fractional bits and leave with 14 - B
 constexpr int kLiftBits = 18;
+constexpr unsigned kClipBit = 6;  // events_t, LSB first: done, config, budget, axi, ring, overflow, clip
 constexpr int kCoefBits = 14;
 // Accuracy bound of the 9/7 coefficients against double-precision lifting, in LSB
 constexpr double kTolerance97 = 2.0;
@@ -86,6 +88,7 @@ struct TileSpec {
   Pattern pattern = Pattern::Random;
   int bits = 8;  // signed range of the samples; 13 is the RCT chroma range of 12-bit input
   Filter filter = kFilter53;
+  int overdrive = 0;  // 9/7 words shifted this much further, beyond the range of a B-bit sample
 };
 
 struct SampleBeat {
@@ -232,13 +235,20 @@ TilePtr make_tile(const TileSpec& spec, Rng& rng, const std::string& note = "") 
                 pattern_text(spec.pattern), spec.bits);
   tile->name = text;
 
+  const int fraction = spec.filter == kFilter97 ? kLiftBits - spec.bits + spec.overdrive : 0;
+  const bool fixed_point = spec.filter == kFilter97 && spec.overdrive > 0;
   for (unsigned c = 0; c < components; ++c) {
     model::SampleArray plane(component_rect(spec, c));
     fill_plane(plane, spec, rng);
     if (spec.filter == kFilter53) tile->expected.push_back(model::forward_53(plane, spec.levels));
+    // Words beyond the sample range saturate, which only the fixed-point model does
+    if (fixed_point) {
+      model::SampleArray words = plane;
+      for (int32_t& value : words.values) value = model::saturate(value * (int64_t{1} << fraction), kSampleW);
+      tile->expected.push_back(model::forward_97(words, spec.levels));
+    }
     tile->planes.push_back(std::move(plane));
   }
-  const int fraction = spec.filter == kFilter97 ? kLiftBits - spec.bits : 0;
 
   // line y of components 0, 1, 2, two samples a beat
   for (int64_t y = spec.y0; y < spec.y0 + spec.height; ++y) {
@@ -248,8 +258,9 @@ TilePtr make_tile(const TileSpec& spec, Rng& rng, const std::string& note = "") 
       for (int64_t x = area.x0; x < area.x1; x += 2) {
         SampleBeat beat{};
         beat.second_valid = x + 1 < area.x1;
-        beat.sample[0] = plane.at(x, y) * (1 << fraction);
-        beat.sample[1] = beat.second_valid ? plane.at(x + 1, y) * (1 << fraction)
+        const int64_t scale = int64_t{1} << fraction;
+        beat.sample[0] = model::saturate(plane.at(x, y) * scale, kSampleW);
+        beat.sample[1] = beat.second_valid ? model::saturate(plane.at(x + 1, y) * scale, kSampleW)
                                            : static_cast<int32_t>(rng.below(1 << 12));
         beat.component = static_cast<uint8_t>(c);
         beat.line_first = x == area.x0;
@@ -263,7 +274,7 @@ TilePtr make_tile(const TileSpec& spec, Rng& rng, const std::string& note = "") 
   tile->beats.back().tile_last = true;
 
   tile->cursors.resize(3 * 16);
-  if (spec.filter == kFilter97) return tile;  // the cursors come with the 9/7 model's answer
+  if (spec.filter == kFilter97 && !fixed_point) return tile;  // the cursors come with the 9/7 model's answer
   tile->solved = true;
   for (unsigned c = 0; c < components; ++c) {
     for (const model::SubbandCoefficients& band : tile->expected[c].subbands) {
@@ -556,6 +567,7 @@ class Sink : public fj::Agent {
       : top_(top), checker_(checker), rng_(rng), traffic_(traffic), accepted_(accepted) {}
 
   ErrorTable errors;
+  std::map<unsigned, unsigned> clip_events;  // by channel
 
   size_t tiles_done() const { return coef_tile_; }
   size_t tile_outs() const { return tile_out_next_; }
@@ -585,6 +597,11 @@ class Sink : public fj::Agent {
     }
     if (top_.tile_out_valid && top_.tile_out_ready) take_tile_out(tick);
     if (top_.coef_valid && top_.coef_ready) take_coef(tick);
+    if (top_.event_valid) {
+      checker_.check(top_.event_bits == 1u << kClipBit, "dwt: event bits 0x%02x, not clip alone",
+                     unsigned(top_.event_bits));
+      ++clip_events[top_.event_channel];
+    }
   }
 
   void reset() override {
@@ -745,6 +762,7 @@ struct Bench {
     }
     const size_t first = source.accepted.size();
     const uint64_t start = sim.cycle();
+    sink.clip_events.clear();
     source.last_progress = start;
     sink.last_progress = start;
     bool stuck = false;
@@ -774,6 +792,17 @@ struct Bench {
     }
     // nothing more may come out
     sim.step(200);
+
+    // one clip event for each tile driven into saturation, on the tile's channel
+    std::map<unsigned, unsigned> expected;
+    for (const TilePtr& tile : tiles)
+      if (tile->spec.filter == kFilter97 && tile->spec.overdrive > 0) ++expected[tile->channel];
+    for (unsigned channel = 0; channel < 8; ++channel) {
+      const unsigned want = expected.count(channel) ? expected[channel] : 0;
+      const unsigned seen = sink.clip_events.count(channel) ? sink.clip_events[channel] : 0;
+      sim.check(seen == want, "dwt: %s: %u clip events on channel %u, expected %u", what, seen, channel, want);
+    }
+    sink.clip_events.clear();
     tiles_run += tiles.size();
     samples_run += samples;
     std::printf("dwt: %s: %zu tiles, %" PRIu64 " samples, %" PRIu64 " cycles\n", what, tiles.size(), samples,
@@ -1028,6 +1057,29 @@ int main(int argc, char** argv) {
           make_tile(with(spec_of(rng, 47, 65, kFormatMono, 5, Pattern::Extremes, bits, parity + 1), 1), rng));
     }
     bench.run(tiles, "9/7 full scale");
+  }
+
+  // 9/7 words beyond the sample range saturate and raise CLIP on their tile's channel alone, with
+  // tiles of other channels before and after them in the cascade
+  {
+    traffic(0.0, 0.0, 0.1, 0.0);
+    source.traffic.wait_for_accept = false;
+    auto overdriven = [&](TileSpec spec, int overdrive) {
+      spec.overdrive = overdrive;
+      return spec;
+    };
+    std::vector<TilePtr> tiles;
+    tiles.push_back(make_tile(with(spec_of(rng, 40, 24, kFormatMono, 5, Pattern::Random, 10, 1), 1), rng));
+    tiles.push_back(make_tile(
+        overdriven(with(spec_of(rng, 33, 20, kFormatMono, 5, Pattern::Checker, 8, 0), 1), 5), rng, "saturating"));
+    tiles.push_back(make_tile(
+        overdriven(with(spec_of(rng, 17, 9, kFormatYuv444, 0, Pattern::Extremes, 8, 3), 1), 5), rng, "saturating"));
+    tiles.push_back(make_tile(spec_of(rng, 24, 16, kFormatMono, 3, Pattern::Extremes, 13, 2), rng));
+    tiles.push_back(make_tile(
+        overdriven(with(spec_of(rng, 26, 30, kFormatYuv422, 2, Pattern::Extremes, 10, 1), 1), 4), rng, "saturating"));
+    tiles.push_back(make_tile(with(spec_of(rng, 31, 17, kFormatMono, 4, Pattern::Checker, 12, 2), 1), rng));
+    for (size_t i = 0; i < tiles.size(); ++i) tiles[i]->channel = static_cast<unsigned>((turn + 3 * i) % 8);
+    bench.run(tiles, "9/7 saturation");
   }
 
   // 4:2:2 with empty and one-column chroma

@@ -64,13 +64,19 @@ module fj_dwt_tb
     output logic [TileHeightW-1:0] coef_y,
     output logic                   coef_row_end,
     output logic                   coef_band_end,
-    output logic                   coef_tile_end
+    output logic                   coef_tile_end,
+
+    // sticky events
+    output logic                 event_valid,
+    output logic [ ChannelW-1:0] event_channel,
+    output logic [NumEvents-1:0] event_bits
 );
 
   fj_stream_if #(.T(tile_cmd_t)) tile_in ();
   fj_stream_if #(.T(sample_beat_t)) sample_in ();
   fj_stream_if #(.T(tile_cmd_t)) tile_out ();
   fj_stream_if #(.T(coef_beat_t)) coef_out ();
+  fj_event_if event_out ();
 
   // tile command fields
   tile_cmd_t command;
@@ -149,7 +155,12 @@ module fj_dwt_tb
       .tile_in  (tile_in),
       .sample_in(sample_in),
       .tile_out (tile_out),
-      .coef_out (coef_out)
+      .coef_out (coef_out),
+      .event_out(event_out)
   );
+
+  assign event_valid = event_out.valid;
+  assign event_channel = event_out.data.channel;
+  assign event_bits = event_out.data.events;
 
 endmodule

@@ -6,33 +6,33 @@ module fj_frontend_tb
     input logic rst_n,
 
     // tile commands in
-    input  logic                      tile_in_valid,
-    output logic                      tile_in_ready,
-    input  logic [      ChannelW-1:0] tile_in_channel,
-    input  logic [      ContextW-1:0] tile_in_context,
-    input  logic [    TileIndexW-1:0] tile_in_tile_index,
-    input  logic                      tile_in_first_tile,
-    input  logic                      tile_in_last_tile,
-    input  logic [               1:0] tile_in_format,
-    input  logic [               1:0] tile_in_mct,
-    input  logic                      tile_in_filter,
-    input  logic [        LevelW-1:0] tile_in_levels,
-    input  logic                      tile_in_block_32,
-    input  logic [               3:0] tile_in_depth,
-    input  logic [        CoordW-1:0] tile_in_x0,
-    input  logic [        CoordW-1:0] tile_in_y0,
-    input  logic [        CoordW-1:0] tile_in_x1,
-    input  logic [        CoordW-1:0] tile_in_y1,
-    input  logic [        CoordW-1:0] tile_in_image_x0,
-    input  logic [        CoordW-1:0] tile_in_image_y0,
-    input  logic [      AxiAddrW-1:0] tile_in_plane_addr0,
-    input  logic [      AxiAddrW-1:0] tile_in_plane_addr1,
-    input  logic [      AxiAddrW-1:0] tile_in_plane_addr2,
-    input  logic [       StrideW-1:0] tile_in_plane_stride0,
-    input  logic [       StrideW-1:0] tile_in_plane_stride1,
-    input  logic [       StrideW-1:0] tile_in_plane_stride2,
-    input  logic [      AxiAddrW-1:0] tile_in_coef_base,
-    input  logic [      AxiAddrW-1:0] tile_in_coded_base,
+    input  logic                         tile_in_valid,
+    output logic                         tile_in_ready,
+    input  logic [         ChannelW-1:0] tile_in_channel,
+    input  logic [         ContextW-1:0] tile_in_context,
+    input  logic [       TileIndexW-1:0] tile_in_tile_index,
+    input  logic                         tile_in_first_tile,
+    input  logic                         tile_in_last_tile,
+    input  logic [                  1:0] tile_in_format,
+    input  logic [                  1:0] tile_in_mct,
+    input  logic                         tile_in_filter,
+    input  logic [           LevelW-1:0] tile_in_levels,
+    input  logic                         tile_in_block_32,
+    input  logic [                  3:0] tile_in_depth,
+    input  logic [           CoordW-1:0] tile_in_x0,
+    input  logic [           CoordW-1:0] tile_in_y0,
+    input  logic [           CoordW-1:0] tile_in_x1,
+    input  logic [           CoordW-1:0] tile_in_y1,
+    input  logic [           CoordW-1:0] tile_in_image_x0,
+    input  logic [           CoordW-1:0] tile_in_image_y0,
+    input  logic [         AxiAddrW-1:0] tile_in_plane_addr0,
+    input  logic [         AxiAddrW-1:0] tile_in_plane_addr1,
+    input  logic [         AxiAddrW-1:0] tile_in_plane_addr2,
+    input  logic [          StrideW-1:0] tile_in_plane_stride0,
+    input  logic [          StrideW-1:0] tile_in_plane_stride1,
+    input  logic [          StrideW-1:0] tile_in_plane_stride2,
+    input  logic [         AxiAddrW-1:0] tile_in_coef_base,
+    input  logic [         AxiAddrW-1:0] tile_in_coded_base,
     output logic [$bits(tile_cmd_t)-1:0] tile_in_bits,
 
     // sample stream into fj_dwt
@@ -55,26 +55,38 @@ module fj_frontend_tb
     output logic [ContextW-1:0] spill_poison_context,
 
     // spill reports
-    output logic                    progress_valid,
-    output logic [    ChannelW-1:0] progress_channel,
-    output logic [    ContextW-1:0] progress_context,
-    output logic [  TileIndexW-1:0] progress_tile_index,
-    output logic [  ComponentW-1:0] progress_component,
-    output logic [      LevelW-1:0] progress_resolution,
-    output logic [             1:0] progress_band,
-    output logic [   TileHeightW:0] progress_rows_done,
-    output logic                    spilled_valid,
-    output logic [    ChannelW-1:0] spilled_channel,
-    output logic [    ContextW-1:0] spilled_context,
-    output logic [  TileIndexW-1:0] spilled_tile_index,
-    output logic                    event_valid,
-    output logic [    ChannelW-1:0] event_channel,
-    output logic [   NumEvents-1:0] event_bits,
+    output logic                  progress_valid,
+    output logic [  ChannelW-1:0] progress_channel,
+    output logic [  ContextW-1:0] progress_context,
+    output logic [TileIndexW-1:0] progress_tile_index,
+    output logic [ComponentW-1:0] progress_component,
+    output logic [    LevelW-1:0] progress_resolution,
+    output logic [           1:0] progress_band,
+    output logic [ TileHeightW:0] progress_rows_done,
+    output logic                  spilled_valid,
+    output logic [  ChannelW-1:0] spilled_channel,
+    output logic [  ContextW-1:0] spilled_context,
+    output logic [TileIndexW-1:0] spilled_tile_index,
+    output logic                  event_valid,
+    output logic [  ChannelW-1:0] event_channel,
+    output logic [ NumEvents-1:0] event_bits,
+    output logic                  dwt_event_valid,
+    output logic [  ChannelW-1:0] dwt_event_channel,
+    output logic [ NumEvents-1:0] dwt_event_bits,
+
+    // frame-context reads
+    output logic                    ctx_req_valid,
+    input  logic                    ctx_req_ready,
+    output logic [    ChannelW-1:0] ctx_req_channel,
+    output logic [    ContextW-1:0] ctx_req_context,
+    output logic [ContextWordW-1:0] ctx_req_word,
+    input  logic                    ctx_rsp_valid,
+    input  logic [ContextDataW-1:0] ctx_rsp_data,
 
     // AXI4 master
     output logic                m_axi_awvalid,
     input  logic                m_axi_awready,
-    output logic [ AxiIdW-1:0]  m_axi_awid,
+    output logic [  AxiIdW-1:0] m_axi_awid,
     output logic [AxiAddrW-1:0] m_axi_awaddr,
     output logic [ AxiLenW-1:0] m_axi_awlen,
     output logic [         2:0] m_axi_awsize,
@@ -86,18 +98,18 @@ module fj_frontend_tb
     output logic                m_axi_wlast,
     input  logic                m_axi_bvalid,
     output logic                m_axi_bready,
-    input  logic [ AxiIdW-1:0]  m_axi_bid,
+    input  logic [  AxiIdW-1:0] m_axi_bid,
     input  logic [         1:0] m_axi_bresp,
     output logic                m_axi_arvalid,
     input  logic                m_axi_arready,
-    output logic [ AxiIdW-1:0]  m_axi_arid,
+    output logic [  AxiIdW-1:0] m_axi_arid,
     output logic [AxiAddrW-1:0] m_axi_araddr,
     output logic [ AxiLenW-1:0] m_axi_arlen,
     output logic [         2:0] m_axi_arsize,
     output logic [         1:0] m_axi_arburst,
     input  logic                m_axi_rvalid,
     output logic                m_axi_rready,
-    input  logic [ AxiIdW-1:0]  m_axi_rid,
+    input  logic [  AxiIdW-1:0] m_axi_rid,
     input  logic [AxiDataW-1:0] m_axi_rdata,
     input  logic [         1:0] m_axi_rresp,
     input  logic                m_axi_rlast
@@ -113,6 +125,8 @@ module fj_frontend_tb
   fj_pulse_if #(.T(spill_progress_t)) progress ();
   fj_pulse_if #(.T(tile_ref_t)) tile_spilled ();
   fj_event_if event_out ();
+  fj_event_if dwt_event ();
+  fj_ctx_rd_if ctx_rd ();
   fj_mem_rd_if rd[NumReadClients] ();
   fj_mem_wr_if wr[NumWriteClients] ();
 
@@ -184,29 +198,41 @@ module fj_frontend_tb
   assign event_valid = event_out.valid;
   assign event_channel = event_out.data.channel;
   assign event_bits = event_out.data.events;
+  assign dwt_event_valid = dwt_event.valid;
+  assign dwt_event_channel = dwt_event.data.channel;
+  assign dwt_event_bits = dwt_event.data.events;
+
+  // frame-context reads
+  assign ctx_req_valid = ctx_rd.req_valid;
+  assign ctx_req_channel = ctx_rd.req_channel;
+  assign ctx_req_context = ctx_rd.req_context;
+  assign ctx_req_word = ctx_rd.req_word;
+  assign ctx_rd.req_ready = ctx_req_ready;
+  assign ctx_rd.rsp_valid = ctx_rsp_valid;
+  assign ctx_rd.rsp_data = ctx_rsp_data;
 
   // unused memory clients
   for (genvar i = 0; i < NumReadClients; i++) begin : g_rd_idle
     if (i != ReadClientIngest) begin : g_idle
       assign rd[i].ar_valid = 1'b0;
-      assign rd[i].ar_addr = '0;
-      assign rd[i].ar_len = '0;
-      assign rd[i].ar_tag = '0;
-      assign rd[i].r_ready = 1'b1;
+      assign rd[i].ar_addr  = '0;
+      assign rd[i].ar_len   = '0;
+      assign rd[i].ar_tag   = '0;
+      assign rd[i].r_ready  = 1'b1;
     end
   end
 
   for (genvar i = 0; i < NumWriteClients; i++) begin : g_wr_idle
     if (i != WriteClientSpill) begin : g_idle
       assign wr[i].aw_valid = 1'b0;
-      assign wr[i].aw_addr = '0;
-      assign wr[i].aw_len = '0;
-      assign wr[i].aw_tag = '0;
-      assign wr[i].w_valid = 1'b0;
-      assign wr[i].w_data = '0;
-      assign wr[i].w_strb = '0;
-      assign wr[i].w_last = 1'b0;
-      assign wr[i].b_ready = 1'b1;
+      assign wr[i].aw_addr  = '0;
+      assign wr[i].aw_len   = '0;
+      assign wr[i].aw_tag   = '0;
+      assign wr[i].w_valid  = 1'b0;
+      assign wr[i].w_data   = '0;
+      assign wr[i].w_strb   = '0;
+      assign wr[i].w_last   = 1'b0;
+      assign wr[i].b_ready  = 1'b1;
     end
   end
 
@@ -226,7 +252,8 @@ module fj_frontend_tb
       .tile_in  (ingest_tile),
       .sample_in(samples),
       .tile_out (dwt_tile),
-      .coef_out (coefs)
+      .coef_out (coefs),
+      .event_out(dwt_event)
   );
 
   fj_cbuild_spill u_spill (
@@ -235,6 +262,7 @@ module fj_frontend_tb
       .tile_in     (dwt_tile),
       .coef_in     (coefs),
       .spill_wr    (wr[WriteClientSpill]),
+      .ctx_rd      (ctx_rd),
       .progress    (progress),
       .tile_spilled(tile_spilled),
       .poison      (spill_poison),

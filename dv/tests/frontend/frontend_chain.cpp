@@ -11,6 +11,7 @@
 #include <tuple>
 #include <vector>
 
+#include "../cbuild/context_port.h"
 #include "../ingest/tile_stimulus.h"
 #include "Vfj_frontend_tb.h"
 #include "axi_mem.h"
@@ -28,6 +29,7 @@ using fj::Rng;
 using fj::Tick;
 using namespace fj::frontend;
 using JobPtr = std::shared_ptr<TileJob>;
+using fj::cbuild::QuantSetting;
 namespace model = fj::model;
 
 constexpr unsigned kClipBit = 6;  // events_t, LSB first: done, config, budget, axi, ring, overflow, clip
@@ -55,6 +57,7 @@ class ChainMonitor : public fj::Agent {
   std::map<TileKey, std::shared_ptr<TileSpill>> tiles;
   std::array<uint64_t, 16> write_bursts{};  // AXI write bursts by beats - 1
   std::map<unsigned, unsigned> clip_events;  // by channel
+  std::map<unsigned, unsigned> dwt_clip_events;  // by channel
   uint64_t samples = 0;
   uint64_t last_sample_cycle = 0;
   uint64_t poison_pulses = 0;
@@ -67,6 +70,7 @@ class ChainMonitor : public fj::Agent {
     tiles.clear();
     write_bursts.fill(0);
     clip_events.clear();
+    dwt_clip_events.clear();
     samples = 0;
     poison_pulses = 0;
     for (auto& queue : by_id_) queue.clear();
@@ -90,6 +94,11 @@ class ChainMonitor : public fj::Agent {
       checker_.check((top_.event_bits & ~(1u << kClipBit)) == 0, "spill: event bits 0x%x besides clip",
                      unsigned(top_.event_bits));
       if (top_.event_bits >> kClipBit & 1) ++clip_events[top_.event_channel];
+    }
+    if (top_.dwt_event_valid) {
+      checker_.check(top_.dwt_event_bits == 1u << kClipBit, "dwt: event bits 0x%x, not clip alone",
+                     unsigned(top_.dwt_event_bits));
+      ++dwt_clip_events[top_.dwt_event_channel];
     }
     if (top_.ingest_poison_valid || top_.spill_poison_valid) {
       ++poison_pulses;
@@ -282,6 +291,12 @@ FrameSetup setup_of(const char* source, int64_t xosiz, int64_t yosiz, int64_t wi
   return setup;
 }
 
+FrameSetup irreversible(FrameSetup setup) {
+  setup.filter = kFilter97;
+  if (setup.mct == kMctRct) setup.mct = kMctIct;
+  return setup;
+}
+
 // Frame sizes 96x64 to 512x288, 8 to 12 bits, one and three components, 0 to 5 levels, both block sizes
 std::vector<FrameSetup> chain_frames() {
   return {
@@ -301,6 +316,9 @@ std::vector<FrameSetup> chain_frames() {
       setup_of("smptehdbars_512x288_yuv422_10", 0, 0, 512, 288, 512, 288, 0, 0, kFormatYuv422, kMctNone, 5, 6),
       setup_of("testsrc_512x288_gray8", 0, 0, 512, 288, 256, 288, 0, 0, kFormatMono, kMctNone, 5, 5),
       setup_of("zoneplate_512x288_gray12", 0, 0, 512, 288, 512, 288, 0, 0, kFormatMono, kMctNone, 3, 6),
+      irreversible(setup_of("zoneplate_97x65_rgb8", 1, 1, 97, 65, 98, 66, 0, 0, kFormatYuv444, kMctRct, 5, 5)),
+      irreversible(setup_of("noise_128x96_rgb12", 2, 3, 128, 96, 70, 50, 0, 1, kFormatYuv444, kMctRct, 4, 5)),
+      irreversible(setup_of("step_97x65_yuv422_12", 3, 1, 97, 65, 48, 40, 1, 0, kFormatYuv422, kMctNone, 3, 6)),
   };
 }
 
@@ -309,6 +327,7 @@ struct Bench {
   fj::AxiMem& memory;
   TileDriver<Top>& driver;
   ChainMonitor& monitor;
+  fj::cbuild::ContextPort<Top>& context_port;
   std::string folder;
   Rng rng;
   uint64_t next_base = 0x01000000;
@@ -327,14 +346,42 @@ struct Bench {
     const unsigned channel = frames % 8;
     const unsigned context = (frames / 8) % 2;
     std::vector<JobPtr> jobs = frame_tiles(frame, channel, context, 0, 0);
+    const bool irreversible = frame->setup.filter == kFilter97;
+
+    // 9/7 steps around the size that keeps 8 to 12 magnitude planes, GUARD 1 to 4
+    QuantSetting setting;
+    if (irreversible) {
+      setting.guard = static_cast<unsigned>(rng.range(1, 4));
+      for (uint16_t& step : setting.steps)
+        step = static_cast<uint16_t>(rng.range(8, 16) << 11 | rng.below(2048));
+      context_port.set(channel, context, setting);
+    }
+
     std::vector<std::shared_ptr<TileSpill>> tiles;
     for (size_t t = 0; t < jobs.size(); ++t) {
       auto tile = std::make_shared<TileSpill>();
       tile->job = jobs[t];
       std::vector<model::Decomposition> components;
-      for (const model::SampleArray& samples : jobs[t]->samples)
-        components.push_back(model::forward_53(samples, frame->setup.levels));
+      int64_t quantizer_clips = 0;
+      for (const model::SampleArray& samples : jobs[t]->samples) {
+        if (!irreversible) {
+          components.push_back(model::forward_53(samples, frame->setup.levels));
+          continue;
+        }
+        components.push_back(model::forward_97(samples, frame->setup.levels));
+        for (model::SubbandCoefficients& subband : components.back().subbands) {
+          const int index = model::quantizer_subband(subband.resolution, subband.band);
+          const uint16_t step = setting.steps[static_cast<size_t>(index)];
+          for (int32_t& value : subband.values.values) {
+            bool clipped = false;
+            value = model::quantize_irreversible(value, step, model::quantizer_gain(subband.band),
+                                                 static_cast<int>(setting.guard), &clipped);
+            quantizer_clips += clipped ? 1 : 0;
+          }
+        }
+      }
       tile->expected = model::spill_tile(jobs[t]->geometry, components);
+      tile->expected.clipped += quantizer_clips;
       tile->area_bytes = tile->expected.bytes.size();
       const bool aligned = (frames + t) % 2 == 0;
       jobs[t]->coef_base = next_coef + (aligned ? 0 : 0x5a0 + 16 * rng.below(200));
@@ -372,6 +419,10 @@ struct Bench {
     sim.step(300);
 
     const unsigned channel = tiles.front()->job->channel;
+    const bool irreversible = tiles.front()->job->frame->setup.filter == kFilter97;
+    for (const auto& entry : monitor.dwt_clip_events)
+      sim.check(irreversible && entry.first == channel, "dwt: %s: %u clip events for channel %u", what, entry.second,
+                entry.first);
     const unsigned clip_events = monitor.clip_events.count(channel) ? monitor.clip_events[channel] : 0;
     if (clipped > 0)
       sim.check(clip_events > 0, "spill: %s: the model clips %" PRId64 " coefficients, no clip event", what, clipped);
@@ -386,7 +437,10 @@ struct Bench {
                 "%dx%d blocks, %zu tiles: %" PRIu64 " samples, %.3f samples per cycle into fj_dwt, %" PRIu64
                 " cycles to the last tile_spilled, model clips %" PRId64 "\n",
                 what, setup.width, setup.height, setup.xosiz, setup.yosiz, frame.planes.size(), frame.planes[0].bits,
-                setup.format == kFormatYuv422 ? "4:2:2" : setup.mct == kMctRct ? "RCT" : "no transform",
+                setup.format == kFormatYuv422 ? "4:2:2"
+                : setup.mct == kMctRct        ? "RCT"
+                : setup.mct == kMctIct        ? "ICT"
+                                              : "no transform",
                 setup.levels, 1 << setup.block_log2, 1 << setup.block_log2, tiles.size(), samples,
                 monitor.samples ? double(monitor.samples) / double(monitor.last_sample_cycle - start + 1) : 0.0,
                 spilled_cycle > start ? spilled_cycle - start : 0, clipped);
@@ -448,11 +502,15 @@ int main(int argc, char** argv) {
   fj::AxiMem memory(FJ_AXI_PORTS(top), sim.checker(), sim.rng().fork(1), config);
   TileDriver<Top> driver(top, sim.rng().fork(2));
   ChainMonitor monitor(top, sim.checker(), memory);
+  Rng bench_rng = sim.rng().fork(4);
+  fj::cbuild::ContextPort<Top> context_port(top, sim.checker(), sim.rng().fork(5));
+  context_port.stall = 0.2;
   // the monitor sees the memory before the memory model takes the edge
   sim.add(driver);
   sim.add(monitor);
   sim.add(memory);
-  Bench bench{sim, memory, driver, monitor, folder, sim.rng().fork(4)};
+  sim.add(context_port);
+  Bench bench{sim, memory, driver, monitor, context_port, folder, bench_rng};
   sim.reset(10);
 
   if (throughput) {
@@ -467,6 +525,20 @@ int main(int argc, char** argv) {
                 "%.3f samples per cycle over two 512x288 three-component tiles (latency 1 to 400, target 1.9)\n",
                 monitor.samples, monitor.last_sample_cycle - start + 1, rate);
     sim.check(rate >= 1.9, "front end: %.3f samples per cycle into fj_dwt, below 1.9", rate);
+
+    // the same two tiles through ICT, the 9/7 and the quantizer
+    auto lossy = bench.frame(irreversible(
+        setup_of("testsrc2_352x288_rgb10", 0, 0, 1024, 288, 512, 288, 0, 0, kFormatYuv444, kMctRct, 5, 6)));
+    auto lossy_tiles = bench.prepare(lossy);
+    const uint64_t lossy_start = sim.cycle();
+    bench.run(lossy_tiles, "throughput, 9/7");
+    const double lossy_rate = double(monitor.samples) / double(monitor.last_sample_cycle - lossy_start + 1);
+    std::printf("frontend rate: %" PRIu64 " samples into fj_dwt in %" PRIu64 " cycles from the first tile command, "
+                "%.3f samples per cycle over two 512x288 three-component 9/7 tiles with ICT and quantizer "
+                "(latency 1 to 400, target 1.9)\n",
+                monitor.samples, monitor.last_sample_cycle - lossy_start + 1, lossy_rate);
+    sim.check(lossy_rate >= 1.9, "front end: %.3f samples per cycle into fj_dwt on the 9/7 tiles, below 1.9",
+              lossy_rate);
     return sim.finish();
   }
 

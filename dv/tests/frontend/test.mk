@@ -9,7 +9,8 @@ frontend_chain_SEEDS  := 1 2 3
 frontend_chain_CYCLES := 4000000
 frontend_chain_ARGS   := +frames=dv/tests/cases/frames +parts=3
 
-# Samples per cycle into fj_dwt over two 512x288 three-component tiles, latency 1 to 400
+# Samples per cycle into fj_dwt over two 512x288 three-component tiles, latency 1 to 400, with RCT and
+# the 5/3, then with ICT, the 9/7 and the quantizer
 TESTS += frontend_throughput
 frontend_throughput_TOP    := fj_frontend_tb
 frontend_throughput_F      := dv/tests/frontend/tb.f

@@ -38,6 +38,38 @@ bind fj_cbuild_spill fj_cbuild_spill_chk u_spill_chk (
     .merge_block_end(u_pack.m_block_end_q)
 );
 
+// Credits and output of the quantizer
+bind fj_cbuild_spill_quant fj_cbuild_spill_quant_chk u_quant_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .enable    (enable),
+    .in_ready  (in_ready),
+    .push      (valid_q[Stages-1]),
+    .fifo_ready(fifo_ready),
+    .out_valid (out_valid),
+    .out_ready (out_ready),
+    .out_beat  (out_beat)
+);
+
+// Context reads of the step table
+bind fj_cbuild_spill_steps fj_cbuild_spill_steps_chk u_steps_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .tile_fire        (tile_fire),
+    .tile_irreversible(tile_irreversible),
+    .claimed          (claimed_q),
+    .claim            (claim),
+    .fetch_active     (fetch_active_q),
+    .req_valid        (ctx_rd.req_valid),
+    .req_ready        (ctx_rd.req_ready),
+    .req_channel      (ctx_rd.req_channel),
+    .req_context      (ctx_rd.req_context),
+    .req_word         (ctx_rd.req_word),
+    .rsp_valid        (ctx_rd.rsp_valid),
+    .request_count    (request_count_q),
+    .response_count   (response_count_q)
+);
+
 // Neither staging RAM is read at a word not yet written
 bind fj_cbuild_spill_pack fj_ram_chk #(
     .DEPTH          (fj_cbuild_spill_pkg::StageColumns),

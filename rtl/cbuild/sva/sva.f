@@ -1,4 +1,6 @@
 rtl/cbuild/sva/fj_cbuild_spill_chk.sv
+rtl/cbuild/sva/fj_cbuild_spill_quant_chk.sv
+rtl/cbuild/sva/fj_cbuild_spill_steps_chk.sv
 rtl/cbuild/sva/fj_cbuild_spill_queue_chk.sv
 rtl/cbuild/sva/fj_cbuild_readback_chk.sv
 rtl/cbuild/sva/fj_cbuild_slots_chk.sv

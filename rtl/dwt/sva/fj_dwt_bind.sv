@@ -44,7 +44,11 @@ bind fj_dwt_level fj_dwt_level_chk u_level_chk (
     .high_pack_valid(high_pack_valid),
     .high_pack      (high_pack),
     .hout53_valid   (hout53_valid),
-    .hout97_valid   (hout97_valid)
+    .hout97_valid   (hout97_valid),
+    .vert_token     (vert_token),
+    .horz_token     (horz_token),
+    .flag_in_ready  (flag_in_ready),
+    .flag_valid     (flag_valid)
 );
 
 bind fj_dwt_horz97 fj_dwt_horz97_chk u_horz97_chk (

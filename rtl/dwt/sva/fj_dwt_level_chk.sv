@@ -31,7 +31,11 @@ module fj_dwt_level_chk
     input pack_beat_t   high_pack,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic         hout53_valid,
-    input logic         hout97_valid
+    input logic         hout97_valid,
+    input logic         vert_token,
+    input logic         horz_token,
+    input logic         flag_in_ready,
+    input logic         flag_valid
 );
 
   // Stream handshakes
@@ -132,6 +136,21 @@ module fj_dwt_level_chk
   a_one_row_engine :
   assert property (@(posedge clk) disable iff (!rst_n) !(hout53_valid && hout97_valid))
   else $error("%m: both row engines give a sample in one cycle");
+
+  // Every column-stage token has its clip flag queued, and the row stage
+  // passes tokens on in order, one cycle before the packers
+  a_flag_room :
+  assert property (@(posedge clk) disable iff (!rst_n) vert_token |-> flag_in_ready)
+  else $error("%m: clip flag FIFO overflow");
+
+  a_flag_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) horz_token |-> flag_valid)
+  else $error("%m: row-stage token with no clip flag queued");
+
+  a_token_to_packers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   horz_token |=> low_pack_valid && low_pack.tile_end)
+  else $error("%m: tile-end token late from the packers");
 
   // Both packers see the same tile-end token
   a_tokens_together :

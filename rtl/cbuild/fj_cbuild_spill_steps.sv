@@ -1,0 +1,187 @@
+// Step table of the irreversible quantizer. When a 9/7 tile message is
+// presented we read GUARD and the eight step words of its frame context, even
+// while the previous tile still drains, unless the last words read are already
+// this frame's. Once the tile is taken, sixteen restoring dividers form the
+// reciprocals floor(2^35 / (2048 + u)) one quotient bit per cycle, which ends
+// well inside the subband table walk of the geometry.
+module fj_cbuild_spill_steps
+  import fj_pkg::*;
+  import fj_regs_pkg::*;
+  import fj_cbuild_spill_pkg::*;
+(
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  logic                                 tile_valid,
+    input  channel_t                             tile_channel,
+    input  context_t                             tile_context,
+    input  logic                                 tile_first,
+    input  logic                                 tile_irreversible,
+    input  logic                                 tile_fire,
+           fj_ctx_rd_if.reader                   ctx_rd,
+    output logic                                 ready,
+    output quant_param_t       [NumSubbands-1:0] params
+);
+
+  localparam int unsigned FetchWords = StepWords + 1;
+  localparam int unsigned FetchCountW = $clog2(FetchWords + 1);
+  localparam logic [RecipRemainderW-1:0] RemainderStart = RecipRemainderW'(1 << (StepMantissaW - 1));
+
+  // Words of the last frame context read
+  logic                                        words_valid_q;
+  channel_t                                    words_channel_q;
+  context_t                                    words_context_q;
+  logic     [     GuardW-1:0]                  guard_q;
+  logic     [NumSubbands-1:0][      StepW-1:0] step_q;
+
+  logic                                        hit;
+  logic                                        claim;
+  logic                                        claimed_q;
+  logic                                        fetch_start;
+  logic                                        fetch_active_q;
+  logic     [FetchCountW-1:0]                  request_count_q;
+  logic     [FetchCountW-1:0]                  response_count_q;
+  logic                                        response_last;
+
+  logic                                        divide_pending_q;
+  logic                                        divide_start;
+  logic                                        divide_active_q;
+  logic     [RecipCountW-1:0]                  divide_count_q;
+  logic                                        divide_last;
+  logic                                        ready_q;
+  logic     [NumSubbands-1:0][     RecipW-1:0] quotient_q;
+  logic     [NumSubbands-1:0][QuantShiftW-1:0] shift_q;
+  logic     [NumSubbands-1:0][     PlaneW-1:0] planes_q;
+
+  // Claim of the presented tile. A claim waits until the table of the tile
+  // before it is formed, because the dividers read the step words.
+  assign hit = words_valid_q && words_channel_q == tile_channel && words_context_q == tile_context &&
+      !tile_first;
+  assign claim = tile_valid && tile_irreversible && !claimed_q && !fetch_active_q && !divide_pending_q &&
+      !divide_active_q;
+  assign fetch_start = claim && !hit;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      claimed_q <= 1'b0;
+    end else if (tile_fire) begin
+      claimed_q <= 1'b0;
+    end else if (claim) begin
+      claimed_q <= 1'b1;
+    end
+  end
+
+  // Context reads: QUANT, then QSTEP0 to QSTEP7
+  assign ctx_rd.req_valid = fetch_active_q && request_count_q != FetchCountW'(FetchWords);
+  assign ctx_rd.req_channel = words_channel_q;
+  assign ctx_rd.req_context = words_context_q;
+  assign ctx_rd.req_word = request_count_q == '0 ? FcQuant :
+      FcQstep0 + ContextWordW'(request_count_q - 1'b1);
+  assign response_last = ctx_rd.rsp_valid && response_count_q == FetchCountW'(FetchWords - 1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_active_q   <= 1'b0;
+      words_valid_q    <= 1'b0;
+      request_count_q  <= '0;
+      response_count_q <= '0;
+    end else if (fetch_start) begin
+      fetch_active_q   <= 1'b1;
+      words_valid_q    <= 1'b0;
+      request_count_q  <= '0;
+      response_count_q <= '0;
+    end else if (fetch_active_q) begin
+      if (ctx_rd.req_valid && ctx_rd.req_ready) request_count_q <= request_count_q + 1'b1;
+      if (ctx_rd.rsp_valid) response_count_q <= response_count_q + 1'b1;
+      if (response_last) begin
+        fetch_active_q <= 1'b0;
+        words_valid_q  <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fetch_start) begin
+      words_channel_q <= tile_channel;
+      words_context_q <= tile_context;
+    end
+    if (fetch_active_q && ctx_rd.rsp_valid) begin
+      if (response_count_q == '0) guard_q <= ctx_rd.rsp_data[RegCfgQuantGuardLsb+:GuardW];
+      for (int k = 0; k < StepWords; k++) begin
+        if (response_count_q == FetchCountW'(k + 1)) begin
+          step_q[2*k]   <= ctx_rd.rsp_data[StepW-1:0];
+          step_q[2*k+1] <= ctx_rd.rsp_data[2*StepW-1:StepW];
+        end
+      end
+    end
+  end
+
+  // Division sequence of the taken tile
+  assign divide_start = divide_pending_q && words_valid_q;
+  assign divide_last  = divide_active_q && divide_count_q == RecipCountW'(RecipW - 1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      divide_pending_q <= 1'b0;
+      divide_active_q  <= 1'b0;
+      divide_count_q   <= '0;
+      ready_q          <= 1'b0;
+    end else begin
+      if (tile_fire) begin
+        divide_pending_q <= tile_irreversible;
+        ready_q          <= 1'b0;
+      end else if (divide_start) begin
+        divide_pending_q <= 1'b0;
+      end
+      if (divide_start) begin
+        divide_active_q <= 1'b1;
+        divide_count_q  <= '0;
+      end else if (divide_last) begin
+        divide_active_q <= 1'b0;
+        ready_q         <= 1'b1;
+      end else if (divide_active_q) begin
+        divide_count_q <= divide_count_q + 1'b1;
+      end
+    end
+  end
+
+  // One divider per subband. The remainder starts at 2^10, so that the first
+  // doubling gives quotient bit 24 of 2^35 / d.
+  for (genvar b = 0; b < NumSubbands; b++) begin : g_subband
+    localparam int unsigned Gain = b == 0 ? 0 : b % 3 == 0 ? 2 : 1;
+
+    logic [     StepExponentW-1:0] exponent;
+    logic [   RecipRemainderW-1:0] divisor;
+    logic [     RecipRemainderW:0] doubled;
+    logic [     RecipRemainderW:0] difference;
+    logic [   RecipRemainderW-1:0] remainder_q;
+    logic [GuardW+StepExponentW:0] planes_plus_one;
+
+    assign exponent = step_q[b][StepW-1-:StepExponentW];
+    assign divisor = {1'b1, step_q[b][StepMantissaW-1:0]};
+    assign doubled = {remainder_q, 1'b0};
+    assign difference = doubled - {1'b0, divisor};
+    assign planes_plus_one = (GuardW + StepExponentW + 1)'(guard_q) +
+        (GuardW + StepExponentW + 1)'(exponent);
+
+    always_ff @(posedge clk) begin
+      if (divide_start) begin
+        remainder_q   <= RemainderStart;
+        quotient_q[b] <= '0;
+        shift_q[b]    <= QuantShiftW'(QuantShiftBase + Gain) - QuantShiftW'(exponent);
+        if (planes_plus_one == '0) planes_q[b] <= '0;
+        else if (planes_plus_one > (GuardW + StepExponentW + 1)'(MagW + 1))
+          planes_q[b] <= PlaneW'(MagW);
+        else planes_q[b] <= PlaneW'(planes_plus_one - 1'b1);
+      end else if (divide_active_q) begin
+        remainder_q   <= difference[RecipRemainderW] ? doubled[RecipRemainderW-1:0] :
+            difference[RecipRemainderW-1:0];
+        quotient_q[b] <= {quotient_q[b][RecipW-2:0], !difference[RecipRemainderW]};
+      end
+    end
+
+    assign params[b] = '{recip: quotient_q[b], shift: shift_q[b], planes: planes_q[b]};
+  end
+
+  assign ready = ready_q;
+
+endmodule
