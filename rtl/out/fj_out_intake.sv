@@ -1,7 +1,8 @@
 // Chunk intake of the output stage. A frame start reads the frame context,
 // and the chunks then become byte items for the packer: the main header with
 // the first tile-part, SOT and SOD, the packet bytes, the tile-part length at
-// each tile end, and EOC. The header waits until the channel's previous frame
+// each tile-part end, and EOC. A PART_START closes the tile-part before it
+// and opens the next one, so it gives two items. The header waits until the channel's previous frame
 // has retired, so the write pointer it starts from is final. A frame that ends
 // without a tile-part writes nothing.
 module fj_out_intake
@@ -65,6 +66,10 @@ module fj_out_intake
   logic                                eoc_sent_q;
   logic        [       StepW-1:0]      step_q;
   logic        [            31:0]      tile_bytes_q;
+  logic        [             7:0]      part_index_q;
+  logic        [             7:0]      part_count_q;
+  logic                                part_closed_q;
+  logic                                close_part;
   logic        [            31:0]      frame_bytes_q;
   logic        [ NumChannels-1:0]      busy_q;
 
@@ -324,6 +329,7 @@ module fj_out_intake
     header_step          = 1'b0;
     add_tile             = 1'b0;
     start_tile           = 1'b0;
+    close_part           = 1'b0;
     send_eoc             = 1'b0;
     frame_end            = 1'b0;
 
@@ -343,7 +349,7 @@ module fj_out_intake
             next_item.data[1:0] = big16(16'hff90);
             next_item.data[3:2] = big16(16'd10);
             next_item.data[5:4] = big16(chunk.tile_index);
-            next_item.data[11:10] = big16(16'h0001);
+            next_item.data[11] = chunk.data[0];
             next_item.data[13:12] = big16(16'hff93);
             next_item.count = ChunkCountW'(SotSodBytes);
             next_item.sot = 1'b1;
@@ -358,6 +364,28 @@ module fj_out_intake
             next_item.offset = write_pointer[channel_q];
             emit = item_free;
             begin_header = item_free;
+          end
+        end
+        CHUNK_PART_START: begin
+          if (!part_closed_q) begin
+            next_item.kind       = ITEM_TILE_END;
+            next_item.part_end   = 1'b1;
+            next_item.tile_index = chunk.tile_index;
+            next_item.length     = tile_bytes_q;
+            emit                 = item_free;
+            close_part           = item_free;
+          end else begin
+            next_item.data[1:0] = big16(16'hff90);
+            next_item.data[3:2] = big16(16'd10);
+            next_item.data[5:4] = big16(chunk.tile_index);
+            next_item.data[10] = part_index_q + 8'd1;
+            next_item.data[11] = part_count_q;
+            next_item.data[13:12] = big16(16'hff93);
+            next_item.count = ChunkCountW'(SotSodBytes);
+            next_item.sot = 1'b1;
+            emit = item_free;
+            take = item_free;
+            start_tile = item_free;
           end
         end
         CHUNK_DATA: begin
@@ -456,6 +484,28 @@ module fj_out_intake
     if (frame_start) begin
       channel_q <= chunk.channel;
       context_q <= chunk.context_id;
+    end
+  end
+
+  // Tile-part of the tile
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      part_closed_q <= 1'b0;
+    end else if (close_part) begin
+      part_closed_q <= 1'b1;
+    end else if (start_tile) begin
+      part_closed_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start_tile) begin
+      if (chunk.chunk == CHUNK_TILE_START) begin
+        part_index_q <= '0;
+        part_count_q <= chunk.data[0];
+      end else begin
+        part_index_q <= part_index_q + 8'd1;
+      end
     end
   end
 

@@ -300,7 +300,8 @@ module fj_out_pack
   assign drop_valid = drop;
   assign drop_frame = '{channel: channel_q, context_id: context_q};
 
-  assign tile_valid = step && item.kind == ITEM_TILE_END && !patch_busy_q;
+  // The tile is reported once, at the end of its last tile-part
+  assign tile_valid = step && item.kind == ITEM_TILE_END && !patch_busy_q && !item.part_end;
   assign tile_done = '{channel: channel_q, context_id: context_q, tile_index: item.tile_index};
 
 endmodule

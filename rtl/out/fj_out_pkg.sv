@@ -37,8 +37,9 @@ package fj_out_pkg;
   } item_kind_e;
 
   // Intake to packer. BEGIN opens the frame at the write pointer, BYTES
-  // carries 1 to 16 codestream bytes, TILE_END the tile-part length and END
-  // the frame's outcome from fj_t2.
+  // carries 1 to 16 codestream bytes, TILE_END the tile-part length (with
+  // part_end when more tile-parts of the tile follow) and END the frame's
+  // outcome from fj_t2.
   typedef struct packed {
     item_kind_e             kind;
     channel_t               channel;
@@ -46,6 +47,7 @@ package fj_out_pkg;
     beat_bytes_t            data;
     logic [ChunkCountW-1:0] count;
     logic                   sot;
+    logic                   part_end;
     logic [TileIndexW-1:0]  tile_index;
     status_e                status;
     logic                   coder_overflow;

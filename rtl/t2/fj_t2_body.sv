@@ -69,15 +69,33 @@ module fj_t2_body
   logic                        meta_in_valid;
   logic                        meta_in_ready;
   body_meta_t                  meta_in;
-  logic         [TileBlockW:0] band_blocks   [NumBands];
-  logic         [TileBlockW:0] packet_blocks;
+  logic         [TileBlockW:0] band_blocks     [NumBands];
+  logic         [         1:0] band_q;
+  logic         [         1:0] first_band;
+  logic         [         1:0] next_band;
+  logic                        next_band_found;
+  logic                        packet_empty;
 
+  // Bands in order, skipping empty ones
   always_comb begin
     for (int b = 0; b < NumBands; b++) begin
       band_blocks[b] = 2'(b) < item_q.band_count ?
           (TileBlockW + 1)'(item_q.bands[b].columns * item_q.bands[b].rows) : '0;
     end
-    packet_blocks = band_blocks[0] + band_blocks[1] + band_blocks[2];
+    first_band = '0;
+    packet_empty = 1'b1;
+    next_band = '0;
+    next_band_found = 1'b0;
+    for (int b = NumBands - 1; b >= 0; b--) begin
+      if (band_blocks[b] != '0) begin
+        first_band   = 2'(b);
+        packet_empty = 1'b0;
+        if (2'(b) > band_q) begin
+          next_band       = 2'(b);
+          next_band_found = 1'b1;
+        end
+      end
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -90,12 +108,12 @@ module fj_t2_body
             issue_q <= (item.kind == ITEM_PACKET) ? I_COUNT : I_IDLE;
           end
         end
-        I_COUNT: issue_q <= (skip || packet_blocks == '0) ? I_END : I_LOOKUP;
+        I_COUNT: issue_q <= (skip || packet_empty) ? I_END : I_LOOKUP;
         I_LOOKUP: if (keep_grant) issue_q <= I_KEPT;
         I_KEPT: issue_q <= I_SEND;
         I_SEND: begin
           if (kept_q == '0 || (command_ready && meta_in_ready)) begin
-            issue_q <= left_q == (TileBlockW + 1)'(1) ? I_END : I_LOOKUP;
+            issue_q <= (left_q == (TileBlockW + 1)'(1) && !next_band_found) ? I_END : I_LOOKUP;
           end
         end
         I_END: if (meta_in_ready) issue_q <= I_IDLE;
@@ -111,11 +129,18 @@ module fj_t2_body
   always_ff @(posedge clk) begin
     if (item_valid && item_ready) item_q <= item;
     if (issue_q == I_COUNT) begin
-      block_q <= item_q.bands[0].first;
-      left_q  <= packet_blocks;
+      band_q  <= first_band;
+      block_q <= item_q.bands[band_index(first_band)].first;
+      left_q  <= band_blocks[band_index(first_band)];
     end else if (issue_q == I_SEND && (kept_q == '0 || (command_ready && meta_in_ready))) begin
-      block_q <= block_q + 1'b1;
-      left_q  <= left_q - 1'b1;
+      if (left_q == (TileBlockW + 1)'(1)) begin
+        band_q  <= next_band;
+        block_q <= item_q.bands[band_index(next_band)].first;
+        left_q  <= band_blocks[band_index(next_band)];
+      end else begin
+        block_q <= block_q + 1'b1;
+        left_q  <= left_q - 1'b1;
+      end
     end
     if (issue_q == I_KEPT) kept_q <= keep_kept;
   end
@@ -131,6 +156,7 @@ module fj_t2_body
   assign meta_in_valid = (issue_q == I_SEND && kept_q != '0 && command_ready) || issue_q == I_END;
   assign meta_in.packet_end = issue_q == I_END;
   assign meta_in.layer = item_q.layer;
+  assign meta_in.last_layer = item_q.last_layer;
   assign meta_in.kept = kept_q;
 
   // Records in request order
@@ -226,9 +252,9 @@ module fj_t2_body
   always_ff @(posedge clk) begin
     if (meta_valid && meta_ready) meta_q <= meta;
     if (record_q == R_FIRST && beat_valid) begin
-      now_q <= layer_cumulative(layer_word, meta_q.layer, meta_q.kept);
+      now_q <= layer_cumulative(layer_word, meta_q.layer, meta_q.last_layer, meta_q.kept);
       before_q <= meta_q.layer == '0 ? '0 : layer_cumulative(
-          layer_word, meta_q.layer - 1'b1, meta_q.kept
+          layer_word, meta_q.layer - 1'b1, meta_q.last_layer, meta_q.kept
       );
       job_beat_q <= '0;
       pass_q <= '0;

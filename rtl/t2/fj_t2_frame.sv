@@ -1,9 +1,9 @@
 // Frame and tile sequencing. A decided frame is announced, its geometry read
 // from the frame context, and its tiles walked in raster order. For each tile
-// we build the subband block grids, wait until the tile's kept counts are all
-// in, and list its packets in the progression order. With one precinct per
-// resolution the position order is the component order, so RPCL, PCRL and
-// CPRL differ from RLCP only in where the layer loop sits.
+// we count the subbands' blocks and lay out the precinct grids, wait until the
+// tile's kept counts are all in, and then list its packets in the progression
+// order with the block grids of their precinct bands, opening a tile-part
+// wherever the order asks for one.
 module fj_t2_frame
   import fj_pkg::*;
   import fj_regs_pkg::*;
@@ -37,7 +37,7 @@ module fj_t2_frame
     output frame_ref_t                         frame
 );
 
-  localparam int unsigned NumReadWords = 5;
+  localparam int unsigned NumReadWords = 7;
   localparam int unsigned GridW = CoordW + 1;
 
   typedef enum logic [3:0] {
@@ -55,75 +55,72 @@ module fj_t2_frame
     F_WAIT       = 4'd11
   } frame_state_e;
 
-  // Loop variables of the progression order
-  typedef enum logic [1:0] {
-    LOOP_LAYER      = 2'd0,
-    LOOP_RESOLUTION = 2'd1,
-    LOOP_COMPONENT  = 2'd2
-  } loop_e;
-
-  frame_state_e                                       state_q;
+  frame_state_e                               state_q;
   // The tile count follows from the geometry
   // verilator lint_off UNUSEDSIGNAL
-  frame_decision_t                                    decided_q;
+  frame_decision_t                            decided_q;
   // verilator lint_on UNUSEDSIGNAL
-  logic            [              2:0]                issue_q;
-  logic            [              2:0]                receive_q;
-  logic            [             31:0]                format_word_q;
-  logic            [       CoordW-1:0]                frame_width_q;
-  logic            [       CoordW-1:0]                frame_height_q;
-  logic            [   TileWidthW-1:0]                tile_width_q;
-  logic            [  TileHeightW-1:0]                tile_height_q;
-  logic            [             11:0]                image_x_q;
-  logic            [             11:0]                image_y_q;
-  logic            [             11:0]                tile_x_q;
-  logic            [             11:0]                tile_y_q;
-  format_e                                            format;
-  logic            [       LevelW-1:0]                levels;
-  logic                                               block_32;
-  logic            [       LayerW-1:0]                last_layer;
-  logic            [              2:0]                order;
+  logic              [              2:0]      issue_q;
+  logic              [              2:0]      receive_q;
+  logic              [             31:0]      format_word_q;
+  logic              [       CoordW-1:0]      frame_width_q;
+  logic              [       CoordW-1:0]      frame_height_q;
+  logic              [   TileWidthW-1:0]      tile_width_q;
+  logic              [  TileHeightW-1:0]      tile_height_q;
+  logic              [             11:0]      image_x_q;
+  logic              [             11:0]      image_y_q;
+  logic              [             11:0]      tile_x_q;
+  logic              [             11:0]      tile_y_q;
+  format_e                                    format;
+  logic              [       LevelW-1:0]      levels;
+  logic                                       block_32;
+  logic              [       LayerW-1:0]      last_layer;
+  logic              [              2:0]      order;
 
   // Tile walk
-  logic            [        GridW-1:0]                image_x1;
-  logic            [        GridW-1:0]                image_y1;
-  logic            [        GridW-1:0]                column_q;
-  logic            [        GridW-1:0]                row_q;
-  logic            [        GridW-1:0]                column_end;
-  logic            [        GridW-1:0]                row_end;
-  logic            [       CoordW-1:0]                tx0_q;
-  logic            [       CoordW-1:0]                ty0_q;
-  logic            [       CoordW-1:0]                tx1_q;
-  logic            [       CoordW-1:0]                ty1_q;
-  logic                                               column_last_q;
-  logic                                               row_last_q;
-  logic            [   TileIndexW-1:0]                tile_index_q;
-  addr_t                                              tile_base_q;
-  logic                                               keep_select_q;
-  logic            [              1:0]                keep_busy_q;
-  band_grid_t      [2**SubbandIdW-1:0]                grid_table;
-  logic            [2**ComponentW-1:0][2**LevelW-1:0] used_table;
-  addr_t                                              tile_area_q;
+  logic              [        GridW-1:0]      image_x1;
+  logic              [        GridW-1:0]      image_y1;
+  logic              [        GridW-1:0]      column_q;
+  logic              [        GridW-1:0]      row_q;
+  logic              [        GridW-1:0]      column_end;
+  logic              [        GridW-1:0]      row_end;
+  logic              [       CoordW-1:0]      tx0_q;
+  logic              [       CoordW-1:0]      ty0_q;
+  logic              [       CoordW-1:0]      tx1_q;
+  logic              [       CoordW-1:0]      ty1_q;
+  logic                                       column_last_q;
+  logic                                       row_last_q;
+  logic              [   TileIndexW-1:0]      tile_index_q;
+  addr_t                                      tile_base_q;
+  logic                                       keep_select_q;
+  logic              [              1:0]      keep_busy_q;
+  addr_t                                      tile_area_q;
+  logic              [      MaxLevels:0][7:0] precincts_q;
+  logic                                       tile_parts;
 
-  // Tile geometry
-  logic                                               geometry_start;
-  logic                                               geometry_done;
-  band_grid_t      [NumSubbandIds-1:0]                grids;
-  logic            [NumComponents-1:0][  MaxLevels:0] resolution_used;
-  logic            [     TileBlockW:0]                tile_blocks;
-
-  // Packet loops, outer first
-  logic            [              2:0][          2:0] loop_q;
-  loop_e           [              2:0]                loop_kind;
-  logic            [              2:0][          2:0] loop_limit;
-  logic            [              2:0]                loop_end;
-  logic            [       LayerW-1:0]                layer;
-  logic            [       LevelW-1:0]                resolution;
-  logic            [   ComponentW-1:0]                component;
-  logic                                               packets_done;
-  logic                                               packet_used;
-  logic                                               item_fire;
-  logic            [   SubbandIdW-1:0]                first_subband;
+  // Tile geometry and packet order
+  logic                                       geometry_start;
+  logic                                       geometry_done;
+  logic                                       geometry_done_q;
+  logic                                       order_done_q;
+  block_t            [NumSubbandIds-1:0]      firsts;
+  logic              [     TileBlockW:0]      tile_blocks;
+  logic              [     TileBlockW:0]      tile_blocks_q;
+  logic                                       order_setup_done;
+  logic              [              7:0]      part_count;
+  component_box_t    [NumComponents-1:0]      boxes;
+  logic                                       order_run;
+  logic                                       request_valid;
+  logic                                       request_ready;
+  precinct_request_t                          request;
+  logic                                       order_finished;
+  logic                                       grid_valid;
+  logic                                       grid_ready;
+  precinct_grid_t                             grid;
+  logic                                       cell_busy;
+  logic                                       part_sent_q;
+  logic                                       packets_done;
+  logic                                       item_fire;
 
   assign item_fire = item_valid && item_ready;
 
@@ -152,11 +149,11 @@ module fj_t2_frame
         end
         F_GRID: state_q <= F_TILE;
         F_TILE: state_q <= F_GEOMETRY;
-        F_GEOMETRY: if (geometry_done) state_q <= F_KEEP;
+        F_GEOMETRY: if (geometry_done_q && order_done_q) state_q <= F_KEEP;
         F_KEEP:
         if (keep_full[keep_select_q] && !keep_busy_q[keep_select_q]) state_q <= F_TILE_START;
         F_TILE_START: if (item_fire) state_q <= F_PACKETS;
-        F_PACKETS: if (packets_done && (!packet_used || item_fire)) state_q <= F_TILE_END;
+        F_PACKETS: if (packets_done) state_q <= F_TILE_END;
         F_TILE_END: begin
           if (item_fire) state_q <= (column_last_q && row_last_q) ? F_END : F_TILE;
         end
@@ -179,7 +176,8 @@ module fj_t2_frame
   assign ctx_req_valid = rst_n && state_q == F_READ && issue_q < 3'(NumReadWords);
   assign ctx_req_channel = decided_q.channel;
   assign ctx_req_context = decided_q.context_id;
-  assign ctx_req_word = ContextWordW'(issue_q);
+  assign ctx_req_word = issue_q < 3'd5 ? ContextWordW'(issue_q) :
+      (issue_q == 3'd5 ? ContextWordW'(FcPrecinct0) : ContextWordW'(FcPrecinct1));
 
   always_ff @(posedge clk) begin
     if (state_q == F_READ && ctx_rsp_valid) begin
@@ -197,6 +195,8 @@ module fj_t2_frame
           image_x_q <= ctx_rsp_data[RegCfgImageOffsetXLsb+:12];
           image_y_q <= ctx_rsp_data[RegCfgImageOffsetYLsb+:12];
         end
+        3'd5: precincts_q[3:0] <= ctx_rsp_data;
+        3'd6: precincts_q[MaxLevels:4] <= ctx_rsp_data[15:0];
         default: begin
           tile_x_q <= ctx_rsp_data[RegCfgTileOffsetXLsb+:12];
           tile_y_q <= ctx_rsp_data[RegCfgTileOffsetYLsb+:12];
@@ -210,6 +210,7 @@ module fj_t2_frame
   assign block_32 = format_word_q[RegCfgFormatBlock32Lsb];
   assign last_layer = format_word_q[RegCfgFormatLayersM1Lsb+:RegCfgFormatLayersM1Width];
   assign order = format_word_q[RegCfgFormatOrderLsb+:RegCfgFormatOrderWidth];
+  assign tile_parts = format_word_q[RegCfgFormatTilePartsLsb];
 
   // Tile grid, raster order
   assign image_x1 = GridW'(image_x_q) + GridW'(frame_width_q);
@@ -265,93 +266,100 @@ module fj_t2_frame
     end
   end
 
-  // The tile's area is ready long before the tile ends, and keeps the base update to one add
+  // The tile's area is ready long before the tile ends, and keeps the base update to one add.
+  // The block count is copied first, so the area's adders do not hang on the geometry's count.
   always_ff @(posedge clk) begin
-    if (state_q == F_KEEP) tile_area_q <= tile_bytes(tile_blocks, block_32);
+    if (state_q == F_GEOMETRY) tile_blocks_q <= tile_blocks;
+    if (state_q == F_KEEP) tile_area_q <= tile_bytes(tile_blocks_q, block_32);
   end
 
   assign geometry_start = state_q == F_TILE;
 
+  always_ff @(posedge clk) begin
+    if (!rst_n || geometry_start) begin
+      geometry_done_q <= 1'b0;
+      order_done_q    <= 1'b0;
+    end else begin
+      if (geometry_done) geometry_done_q <= 1'b1;
+      if (order_setup_done) order_done_q <= 1'b1;
+    end
+  end
+
   fj_t2_geometry u_geometry (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .start          (geometry_start),
-      .x0             (tx0_q),
-      .y0             (ty0_q),
-      .x1             (tx1_q),
-      .y1             (ty1_q),
-      .format         (format),
-      .levels         (levels),
-      .block_32       (block_32),
-      .done           (geometry_done),
-      .grids          (grids),
-      .resolution_used(resolution_used),
-      .blocks         (tile_blocks)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .start    (geometry_start),
+      .x0       (tx0_q),
+      .y0       (ty0_q),
+      .x1       (tx1_q),
+      .y1       (ty1_q),
+      .format   (format),
+      .levels   (levels),
+      .block_32 (block_32),
+      .precincts(precincts_q),
+      .done     (geometry_done),
+      .firsts   (firsts),
+      .blocks   (tile_blocks)
   );
 
-  // Progression loops
-  always_comb begin
-    case (order)
-      3'd0:    loop_kind = {LOOP_LAYER, LOOP_RESOLUTION, LOOP_COMPONENT};
-      3'd1:    loop_kind = {LOOP_RESOLUTION, LOOP_LAYER, LOOP_COMPONENT};
-      3'd2:    loop_kind = {LOOP_RESOLUTION, LOOP_COMPONENT, LOOP_LAYER};
-      default: loop_kind = {LOOP_COMPONENT, LOOP_RESOLUTION, LOOP_LAYER};
-    endcase
-    for (int i = 0; i < 3; i++) begin
-      case (loop_kind[i])
-        LOOP_LAYER:      loop_limit[i] = 3'(last_layer);
-        LOOP_RESOLUTION: loop_limit[i] = 3'(levels);
-        default:         loop_limit[i] = format == FORMAT_MONO ? 3'd0 : 3'(NumComponents - 1);
-      endcase
-      loop_end[i] = loop_q[i] == loop_limit[i];
-    end
-    layer = '0;
-    resolution = '0;
-    component = '0;
-    for (int i = 0; i < 3; i++) begin
-      case (loop_kind[i])
-        LOOP_LAYER:      layer = LayerW'(loop_q[i]);
-        LOOP_RESOLUTION: resolution = LevelW'(loop_q[i]);
-        default:         component = ComponentW'(loop_q[i]);
-      endcase
-    end
-  end
+  // Packets
+  assign order_run = state_q == F_TILE_START && item_fire;
 
-  // Tables padded to the range of their indices
-  always_comb begin
-    grid_table = '0;
-    used_table = '0;
-    for (int i = 0; i < NumSubbandIds; i++) grid_table[i] = grids[i];
-    for (int c = 0; c < NumComponents; c++) begin
-      for (int r = 0; r <= MaxLevels; r++) used_table[c][r] = resolution_used[c][r];
-    end
-  end
+  fj_t2_order u_order (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (geometry_start),
+      .x0           (tx0_q),
+      .y0           (ty0_q),
+      .x1           (tx1_q),
+      .y1           (ty1_q),
+      .format       (format),
+      .levels       (levels),
+      .last_layer   (last_layer),
+      .order        (order),
+      .tile_parts   (tile_parts),
+      .precincts    (precincts_q),
+      .setup_done   (order_setup_done),
+      .part_count   (part_count),
+      .boxes        (boxes),
+      .run          (order_run),
+      .request_valid(request_valid),
+      .request_ready(request_ready),
+      .request      (request),
+      .finished     (order_finished)
+  );
 
-  // loop_q[2] is the outer loop, loop_q[0] the inner one
-  assign packets_done = loop_end == 3'b111;
-  assign packet_used  = used_table[component][resolution];
+  fj_t2_cell u_cell (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .levels       (levels),
+      .block_32     (block_32),
+      .precincts    (precincts_q),
+      .boxes        (boxes),
+      .firsts       (firsts),
+      .request_valid(request_valid),
+      .request_ready(request_ready),
+      .request      (request),
+      .grid_valid   (grid_valid),
+      .grid_ready   (grid_ready),
+      .grid         (grid),
+      .busy         (cell_busy)
+  );
 
+  assign packets_done = order_finished && !cell_busy;
+
+  // A packet that opens a tile-part goes out after its own PART_START item
   always_ff @(posedge clk) begin
-    if (state_q == F_TILE_START) begin
-      loop_q <= '0;
-    end else if (state_q == F_PACKETS && !packets_done && (!packet_used || item_fire)) begin
-      if (!loop_end[0]) begin
-        loop_q[0] <= loop_q[0] + 1'b1;
-      end else if (!loop_end[1]) begin
-        loop_q[0] <= '0;
-        loop_q[1] <= loop_q[1] + 1'b1;
-      end else begin
-        loop_q[0] <= '0;
-        loop_q[1] <= '0;
-        loop_q[2] <= loop_q[2] + 1'b1;
-      end
+    if (!rst_n) begin
+      part_sent_q <= 1'b0;
+    end else if (state_q == F_PACKETS && item_fire) begin
+      part_sent_q <= item.kind == ITEM_PART_START;
     end
   end
+
+  assign grid_ready = state_q == F_PACKETS && item_ready && (!grid.part_start || part_sent_q);
 
   // Items
-  assign first_subband = SubbandIdW'(component) * SubbandIdW'(SubbandsPerComponent) +
-      (resolution == '0 ? '0 : SubbandIdW'(3) * SubbandIdW'(resolution - 1'b1) + 1'b1);
-
   always_comb begin
     item_valid = 1'b0;
     item_to_body = 1'b0;
@@ -362,14 +370,13 @@ module fj_t2_frame
     item.status = decided_q.status;
     item.coder_overflow = decided_q.coder_overflow;
     item.clip = decided_q.clip;
-    item.layer = layer;
+    item.layer = grid.layer;
     item.last_layer = last_layer;
     item.keep_buffer = keep_select_q;
     item.tile_base = tile_base_q;
-    item.band_count = resolution == '0 ? 2'd1 : 2'd3;
-    for (int b = 0; b < NumBands; b++) begin
-      item.bands[b] = grid_table[first_subband+SubbandIdW'(b)];
-    end
+    item.band_count = grid.band_count;
+    item.bands = grid.bands;
+    item.part_count = part_count;
     case (state_q)
       F_START: begin
         item_valid      = 1'b1;
@@ -381,9 +388,13 @@ module fj_t2_frame
         item.kind  = ITEM_TILE_START;
       end
       F_PACKETS: begin
-        item_valid   = packet_used;
-        item_to_body = 1'b1;
-        item.kind    = ITEM_PACKET;
+        item_valid = grid_valid;
+        if (grid.part_start && !part_sent_q) begin
+          item.kind = ITEM_PART_START;
+        end else begin
+          item_to_body = 1'b1;
+          item.kind    = ITEM_PACKET;
+        end
       end
       F_TILE_END: begin
         item_valid   = 1'b1;

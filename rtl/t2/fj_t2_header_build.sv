@@ -134,23 +134,25 @@ module fj_t2_header_build
   assign record = record_header_t'(beat_data[31:0]);
   assign layer_word = beat_data[63:32];
 
-  // Layers of the block: cumulative passes are the layer counts cut at the kept count
+  // Layers of the block: cumulative passes are the layer counts cut at the kept count,
+  // and the kept count after the last layer
   always_comb begin
     first_layer = InclusionW'(meta_q.last_layer) + 1'b1;
     block_mask  = '0;
     for (int l = MaxLayers - 1; l >= 0; l--) begin
       logic [PassW-1:0] count;
       logic [PassW-1:0] previous;
-      count = layer_cumulative(layer_word, LayerW'(l), meta_q.kept);
-      previous = l == 0 ? '0 : layer_cumulative(layer_word, LayerW'(l - 1), meta_q.kept);
+      count = layer_cumulative(layer_word, LayerW'(l), meta_q.last_layer, meta_q.kept);
+      previous = l == 0 ? '0 :
+          layer_cumulative(layer_word, LayerW'(l - 1), meta_q.last_layer, meta_q.kept);
       if (LayerW'(l) <= meta_q.last_layer && count > previous) begin
         block_mask[l] = 1'b1;
         first_layer   = InclusionW'(l);
       end
     end
-    cumulative_now = layer_cumulative(layer_word, meta_q.layer, meta_q.kept);
+    cumulative_now = layer_cumulative(layer_word, meta_q.layer, meta_q.last_layer, meta_q.kept);
     cumulative_before = meta_q.layer == '0 ? '0 :
-        layer_cumulative(layer_word, meta_q.layer - 1'b1, meta_q.kept);
+        layer_cumulative(layer_word, meta_q.layer - 1'b1, meta_q.last_layer, meta_q.kept);
     zero_planes = record.zero_planes;
   end
 
@@ -499,6 +501,11 @@ module fj_t2_header_build
     end else begin
       header.chunk.chunk  = packet_q.kind == META_SKIP ? CHUNK_DATA : packet_q.chunk;
       header.body_follows = packet_q.kind == META_SKIP;
+      // The tile-part count rides in byte 0 of TILE_START
+      if (packet_q.kind == META_CONTROL && packet_q.chunk == CHUNK_TILE_START) begin
+        header.chunk.data[0] = packet_q.part_count;
+        header.chunk.count   = ChunkCountW'(1);
+      end
     end
   end
 

@@ -147,16 +147,18 @@ module fj_t2_header_issue
       block_q <= item_q.bands[band_index(first_band)].first;
     end else if ((state_q == I_FIRST && command_ready && meta_ready && !(code_q && kept_q != '0)) ||
                  (state_q == I_PASSES && command_ready)) begin
-      block_q <= block_q + 1'b1;
       if (band_last) begin
-        band_q <= next_band;
-        x_q    <= '0;
-        y_q    <= '0;
+        band_q  <= next_band;
+        x_q     <= '0;
+        y_q     <= '0;
+        block_q <= item_q.bands[band_index(next_band)].first;
       end else if (x_q == item_q.bands[band_index(band_q)].columns - 1'b1) begin
-        x_q <= '0;
-        y_q <= y_q + 1'b1;
+        x_q     <= '0;
+        y_q     <= y_q + 1'b1;
+        block_q <= block_q + 1'b1;
       end else begin
-        x_q <= x_q + 1'b1;
+        x_q     <= x_q + 1'b1;
+        block_q <= block_q + 1'b1;
       end
     end
   end
@@ -198,6 +200,7 @@ module fj_t2_header_issue
     meta.y    = y_q;
     meta.kept = kept_q;
     meta.last = block_last;
+    meta.part_count = item_q.part_count;
     if (state_q == I_ITEM) begin
       case (item_q.kind)
         ITEM_FRAME_START: begin
@@ -211,6 +214,10 @@ module fj_t2_header_issue
         ITEM_TILE_END: begin
           meta.kind  = META_CONTROL;
           meta.chunk = CHUNK_TILE_END;
+        end
+        ITEM_PART_START: begin
+          meta.kind  = META_CONTROL;
+          meta.chunk = CHUNK_PART_START;
         end
         ITEM_FRAME_END: begin
           meta.kind  = META_CONTROL;

@@ -67,12 +67,43 @@ package fj_t2_pkg;
     logic [RowW-1:0]    rows;
   } band_grid_t;
 
+  // Tile-component rectangle, narrow for 4:2:2 chroma
+  typedef struct packed {
+    logic              narrow;
+    logic [CoordW-1:0] x0;
+    logic [CoordW-1:0] y0;
+    logic [CoordW-1:0] x1;
+    logic [CoordW-1:0] y1;
+  } component_box_t;
+
+  // Reference-grid positions of precincts, with room for 4:2:2 chroma
+  localparam int unsigned VisitW = CoordW + 2;
+
+  // One packet: its precinct in the resolution's precinct grid, anchored at zero
+  typedef struct packed {
+    logic [ComponentW-1:0] component;
+    logic [LevelW-1:0]     resolution;
+    logic [CoordW-1:0]     px;
+    logic [CoordW-1:0]     py;
+    logic [LayerW-1:0]     layer;
+    logic                  part_start;
+  } precinct_request_t;
+
+  // The packet with the block grids of its precinct bands
+  typedef struct packed {
+    logic [LayerW-1:0]         layer;
+    logic                      part_start;
+    logic [1:0]                band_count;
+    band_grid_t [NumBands-1:0] bands;
+  } precinct_grid_t;
+
   typedef enum logic [2:0] {
     ITEM_FRAME_START = 3'd0,
     ITEM_TILE_START  = 3'd1,
     ITEM_PACKET      = 3'd2,
     ITEM_TILE_END    = 3'd3,
-    ITEM_FRAME_END   = 3'd4
+    ITEM_FRAME_END   = 3'd4,
+    ITEM_PART_START  = 3'd5
   } item_kind_e;
 
   // Work for the header and body paths, in codestream order
@@ -90,6 +121,7 @@ package fj_t2_pkg;
     addr_t                     tile_base;
     logic [1:0]                band_count;
     band_grid_t [NumBands-1:0] bands;
+    logic [7:0]                part_count;
   } item_t;
 
   typedef enum logic [2:0] {
@@ -120,6 +152,7 @@ package fj_t2_pkg;
     logic [RowW-1:0]                  y;
     logic [PassW-1:0]                 kept;
     logic                             last;
+    logic [7:0]                       part_count;
   } meta_t;
 
   // Non-data chunk or header bytes, with the flag that the packet body follows
@@ -132,6 +165,7 @@ package fj_t2_pkg;
   typedef struct packed {
     logic              packet_end;
     logic [LayerW-1:0] layer;
+    logic [LayerW-1:0] last_layer;
     logic [PassW-1:0]  kept;
   } body_meta_t;
 
@@ -149,12 +183,14 @@ package fj_t2_pkg;
     logic                      packet_end;
   } body_chunk_t;
 
-  // Passes of a block and layer counts, as the header and body need them
+  // Passes a block has sent after a layer: its layer count cut at the kept
+  // count, and every kept pass after the last layer
   function automatic logic [PassW-1:0] layer_cumulative(
-      input logic [31:0] layer_word, input logic [LayerW-1:0] layer, input logic [PassW-1:0] kept);
+      input logic [31:0] layer_word, input logic [LayerW-1:0] layer,
+      input logic [LayerW-1:0] last_layer, input logic [PassW-1:0] kept);
     logic [PassW-1:0] count;
     count = layer_word[8*layer+:PassW];
-    layer_cumulative = count < kept ? count : kept;
+    layer_cumulative = (layer == last_layer || count > kept) ? kept : count;
   endfunction
 
   // Index clamps, so that an index the design never uses cannot read past an array

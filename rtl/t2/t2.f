@@ -1,5 +1,7 @@
 rtl/t2/fj_t2_pkg.sv
 rtl/t2/fj_t2_geometry.sv
+rtl/t2/fj_t2_order.sv
+rtl/t2/fj_t2_cell.sv
 rtl/t2/fj_t2_keep.sv
 rtl/t2/fj_t2_fetch.sv
 rtl/t2/fj_t2_tagtree.sv

@@ -29,7 +29,7 @@ constexpr unsigned kContextReadLatency = 3;
 constexpr unsigned kBeat = 16;
 constexpr unsigned kOutClient = 2;  // AXI ID bits 5:4 of codestream writes
 
-enum ChunkKind : unsigned { kFrameStart = 0, kTileStart = 1, kData = 2, kTileEnd = 3, kFrameEnd = 4 };
+enum ChunkKind : unsigned { kFrameStart = 0, kTileStart = 1, kData = 2, kTileEnd = 3, kFrameEnd = 4, kPartStart = 5 };
 enum Status : unsigned { kOk = 0, kConfig = 1, kBudget = 2, kAxi = 3, kRing = 4 };
 
 const char* status_name(unsigned status) {
@@ -378,26 +378,52 @@ class Bench {
 
     if (!packet_bytes.empty()) frame.codestream = model::main_header(config.params());
     unsigned tile = static_cast<unsigned>(rng.below(4));
+    const bool split = part_rate > 0.0 && rng.chance(part_rate);
     for (size_t bytes : packet_bytes) {
       std::vector<uint8_t> packets(bytes);
       for (auto& byte : packets) byte = static_cast<uint8_t>(rng.next());
-      model::append_tile_part(frame.codestream, static_cast<int>(tile), packets);
+
+      // Tile-parts start at distinct packet offsets after the first
+      std::vector<size_t> starts{0};
+      if (split && bytes > 1) {
+        const unsigned extra = static_cast<unsigned>(rng.below(4));
+        for (unsigned k = 0; k < extra; ++k) starts.push_back(1 + rng.below(bytes - 1));
+        std::sort(starts.begin(), starts.end());
+        starts.erase(std::unique(starts.begin(), starts.end()), starts.end());
+      }
+      std::vector<model::PacketInfo> infos(starts.size());
+      std::vector<int> parts(starts.size());
+      for (size_t k = 0; k < starts.size(); ++k) {
+        infos[k].offset = starts[k];
+        parts[k] = static_cast<int>(k);
+      }
+      model::append_tile(frame.codestream, static_cast<int>(tile), packets, infos, parts);
       frame.tiles.push_back(tile);
 
       Chunk chunk = start;
       chunk.kind = kTileStart;
       chunk.tile = tile;
+      chunk.data[0] = static_cast<uint8_t>(starts.size());
       chunks.queue.push_back(chunk);
+      chunk.data[0] = 0;
       const unsigned style = static_cast<unsigned>(rng.below(3));
-      for (size_t at = 0; at < packets.size();) {
-        unsigned count = style == 0 ? 16 : style == 1 ? static_cast<unsigned>(rng.range(1, 16))
-                                                      : static_cast<unsigned>(rng.chance(0.5) ? rng.range(1, 3) : 16);
-        count = static_cast<unsigned>(std::min<size_t>(count, packets.size() - at));
-        chunk.kind = kData;
-        chunk.count = count;
-        for (unsigned k = 0; k < 16; ++k) chunk.data[k] = k < count ? packets[at + k] : static_cast<uint8_t>(rng.next());
-        chunks.queue.push_back(chunk);
-        at += count;
+      for (size_t k = 0; k < starts.size(); ++k) {
+        if (k > 0) {
+          chunk.kind = kPartStart;
+          chunk.count = 0;
+          chunks.queue.push_back(chunk);
+        }
+        const size_t end = k + 1 < starts.size() ? starts[k + 1] : packets.size();
+        for (size_t at = starts[k]; at < end;) {
+          unsigned count = style == 0 ? 16 : style == 1 ? static_cast<unsigned>(rng.range(1, 16))
+                                                        : static_cast<unsigned>(rng.chance(0.5) ? rng.range(1, 3) : 16);
+          count = static_cast<unsigned>(std::min<size_t>(count, end - at));
+          chunk.kind = kData;
+          chunk.count = count;
+          for (unsigned b = 0; b < 16; ++b) chunk.data[b] = b < count ? packets[at + b] : static_cast<uint8_t>(rng.next());
+          chunks.queue.push_back(chunk);
+          at += count;
+        }
       }
       chunk.kind = kTileEnd;
       chunk.count = 0;
@@ -648,6 +674,8 @@ class Bench {
   }
 
   std::array<unsigned, kChannels> next_context{};
+  // Share of frames whose tiles are cut into up to four tile-parts
+  double part_rate = 0.0;
 };
 
 void ChunkDriver::drive(const Tick& tick) {
@@ -932,6 +960,11 @@ int run(int argc, char** argv) {
   }
 
   channel_mix(bench, 240);
+
+  // Tile-parts: Psot patched per tile-part, TPsot and TNsot, one tile_written per tile, drops mid-part
+  bench.part_rate = 0.7;
+  channel_mix(bench, 120);
+  bench.part_rate = 0.0;
 
   // Throughput: one channel, 16-byte chunks every cycle, no DRAM backpressure
   {

@@ -29,6 +29,7 @@ constexpr unsigned kChunkTileStart = 1;
 constexpr unsigned kChunkData = 2;
 constexpr unsigned kChunkTileEnd = 3;
 constexpr unsigned kChunkFrameEnd = 4;
+constexpr unsigned kChunkPartStart = 5;
 constexpr unsigned kStatusOk = 0;
 constexpr unsigned kStatusBudget = 2;
 constexpr unsigned kStatusAxi = 3;
@@ -65,6 +66,7 @@ struct FrameCase {
   std::vector<std::vector<uint8_t>> expected;  // packet bytes per tile
   std::vector<std::vector<model::PacketInfo>> packets;
   std::vector<model::TileLayout> layouts;
+  std::vector<std::vector<int>> parts;  // tile-part of each packet
   int layers = 1;
   int order = 0;
   uint64_t blocks = 0;
@@ -278,6 +280,7 @@ class Sink : public fj::Agent {
       last_data_cycle = tick.cycle;
       data_bytes += count;
     }
+    if (chunk.kind == kChunkTileStart) chunk.bytes.push_back(static_cast<uint8_t>(top_.chunk_data[0]));
     if (chunk.kind == kChunkFrameStart) data_seen_ = 0;
     chunks.push_back(chunk);
   }
@@ -308,7 +311,21 @@ struct Shape {
   uint32_t budget = 0xffffffffu;  // trims when small
   bool random_layers = false;     // record layer counts drawn at random
   unsigned max_jobs = 1;
+  std::array<uint8_t, 6> precincts{0xff, 0xff, 0xff, 0xff, 0xff, 0xff};  // PPy << 4 | PPx
+  bool tile_parts = false;
 };
+
+// Precinct exponents drawn for a shape, with blocks of at least 4x4 so a tile stays within 8192 blocks
+std::array<uint8_t, 6> draw_precincts(Rng& rng) {
+  std::array<uint8_t, 6> result{};
+  for (unsigned r = 0; r < 6; ++r) {
+    const unsigned low = r == 0 ? 2 : 3;
+    const unsigned ppx = rng.chance(0.2) ? 15 : static_cast<unsigned>(rng.range(low, 7));
+    const unsigned ppy = rng.chance(0.2) ? 15 : static_cast<unsigned>(rng.range(low, 7));
+    result[r] = static_cast<uint8_t>(ppy << 4 | ppx);
+  }
+  return result;
+}
 
 class Bench {
  public:
@@ -358,6 +375,15 @@ class Bench {
     config.set_image_offset(shape.image_x, shape.image_y);
     config.set_tile_offset(shape.tile_x, shape.tile_y);
     config.set_budget(shape.budget);
+    // Frame start refuses precincts below the default size, so the model is told to take them here
+    bool small = false;
+    for (unsigned r = 0; r < 6; ++r) small = small || shape.precincts[r] != 0xff;
+    config.small_precincts = small;
+    config.at(FJ_CFG_PRECINCT0) = 0;
+    config.at(FJ_CFG_PRECINCT1) = 0;
+    for (unsigned r = 0; r < 6; ++r)
+      config.at(r < 4 ? FJ_CFG_PRECINCT0 : FJ_CFG_PRECINCT1) |= static_cast<uint32_t>(shape.precincts[r]) << (8 * (r % 4));
+    if (shape.tile_parts) config.at(FJ_CFG_FORMAT) |= FJ_CFG_FORMAT_TILE_PARTS_MASK;
     const model::EncodedFrame encoded = model::encode_frame(planes(config), config);
     if (encoded.status == model::FrameStatus::kBudget) {
       // rate control drops such a frame, so it comes without kept counts
@@ -401,12 +427,14 @@ class Bench {
         std::array<int, model::kMaxLayers> counts{};
         const int passes = static_cast<int>(block.coded.passes.size());
         if (shape.random_layers) {
-          // layer counts never fall, the last configured layer has every pass, and the
-          // counts of layers beyond the configured number repeat it
+          // layer counts never fall, the last configured layer may stop short of the coded
+          // passes (an extra plane coded past it), and the counts of layers beyond the
+          // configured number repeat it
           int running = 0;
           for (unsigned l = 0; l < model::kMaxLayers; ++l) {
             if (l + 1 < shape.layers) running = std::min(passes, running + static_cast<int>(rng_.below(6)));
-            if (l + 1 == shape.layers) running = passes;
+            if (l + 1 == shape.layers)
+              running = rng_.chance(0.5) ? passes : std::min(passes, running + static_cast<int>(rng_.below(4)));
             counts[l] = running;
           }
         } else {
@@ -415,7 +443,9 @@ class Bench {
         layer_counts[packet_blocks.size()] = counts;
         model::PacketBlock packet;
         packet.zero_planes = block.zero_planes;
-        for (unsigned l = 0; l < model::kMaxLayers; ++l) packet.layer_passes[l] = std::min(counts[l], block.kept);
+        // After the last layer a block has sent every kept pass, whatever its layer count
+        for (unsigned l = 0; l < model::kMaxLayers; ++l)
+          packet.layer_passes[l] = l + 1 >= shape.layers ? block.kept : std::min(counts[l], block.kept);
         packet.passes = &block.coded.passes;
         packet_blocks.push_back(packet);
       }
@@ -424,16 +454,11 @@ class Bench {
       frame->layouts.push_back(tile.layout);
       frame->layers = static_cast<int>(shape.layers);
       frame->order = static_cast<int>(shape.order);
-      if (shape.random_layers) {
-        frame->expected.push_back(model::encode_tile_packets(tile.layout, packet_blocks, static_cast<int>(shape.layers),
-                                                             static_cast<model::Progression>(shape.order),
-                                                             &frame->packets.back()));
-      } else {
-        frame->packets.back() = tile.packets;
-        frame->expected.emplace_back(encoded.codestream.begin() + static_cast<int64_t>(tile.packet_offset),
-                                     encoded.codestream.begin() +
-                                         static_cast<int64_t>(tile.packet_offset + tile.packet_bytes));
-      }
+      frame->expected.push_back(model::encode_tile_packets(tile.layout, packet_blocks, static_cast<int>(shape.layers),
+                                                           static_cast<model::Progression>(shape.order),
+                                                           &frame->packets.back()));
+      frame->parts.push_back(model::packet_tile_parts(tile.layout, static_cast<int>(shape.layers),
+                                                      static_cast<model::Progression>(shape.order), shape.tile_parts));
 
       // Jobs of consecutive planes, placed in a shuffled completion order
       struct Job {
@@ -587,11 +612,33 @@ class Bench {
     for (unsigned t = 0; !refused && t < frame.tiles; ++t) {
       if (!expect_kind(kChunkTileStart, "TILE_START")) return;
       sim_.check(chunks[at].tile == t, "case %s: TILE_START of tile %u, expected %u", name, chunks[at].tile, t);
+      // TILE_START carries the tile-part count, and PART_START precedes each later tile-part's first packet
+      std::vector<size_t> part_offsets;
+      const std::vector<int>& parts = frame.parts[t];
+      const std::vector<model::PacketInfo>& infos = frame.packets[t];
+      for (size_t p = 1; p < parts.size() && p < infos.size(); ++p)
+        if (parts[p] != parts[p - 1]) part_offsets.push_back(infos[p].offset);
+      const unsigned part_count = parts.empty() ? 1u : static_cast<unsigned>(parts.back() + 1);
+      sim_.check(!chunks[at].bytes.empty() && chunks[at].bytes[0] == part_count,
+                 "case %s tile %u: TILE_START gives %d tile-parts, expected %u", name, t,
+                 chunks[at].bytes.empty() ? -1 : chunks[at].bytes[0], part_count);
       ++at;
       std::vector<uint8_t> bytes;
-      while (at < chunks.size() && chunks[at].kind == kChunkData) {
+      std::vector<size_t> seen_offsets;
+      while (at < chunks.size() && (chunks[at].kind == kChunkData || chunks[at].kind == kChunkPartStart)) {
+        if (chunks[at].kind == kChunkPartStart) {
+          seen_offsets.push_back(bytes.size());
+          sim_.check(chunks[at].tile == t, "case %s: PART_START of tile %u in tile %u", name, chunks[at].tile, t);
+        }
         bytes.insert(bytes.end(), chunks[at].bytes.begin(), chunks[at].bytes.end());
         ++at;
+      }
+      if (!frame.drop && !frame.read_error) {
+        sim_.check(seen_offsets == part_offsets, "case %s tile %u: %zu PART_START chunks, expected %zu at the model's offsets",
+                   name, t, seen_offsets.size(), part_offsets.size());
+      } else {
+        sim_.check(seen_offsets.size() == part_offsets.size(), "case %s tile %u: %zu PART_START chunks, expected %zu",
+                   name, t, seen_offsets.size(), part_offsets.size());
       }
       if (!frame.drop && !frame.read_error) {
         const std::vector<uint8_t>& expected = frame.expected[t];
@@ -870,6 +917,62 @@ int main(int argc, char** argv) {
     }
   }
 
+  // Small precincts and tile-parts. They follow the throughput case, whose frame depends on the draws before it.
+  traffic(memory, source, sink, 0.2, 100);
+  {
+    std::vector<std::pair<std::string, Shape>> precinct_shapes;
+    // Small precincts in every order, with tile-parts; blocks shrink to the precinct
+    Shape s;
+    s.format = 0; s.depth = 8; s.levels = 3; s.width = 64; s.height = 48; s.tile_width = 64; s.tile_height = 48;
+    s.layers = 2; s.random_layers = true; s.order = 0; s.tile_parts = true; s.max_jobs = 2;
+    s.precincts = {0x22, 0x21, 0x32, 0x43, 0xff, 0xff};
+    precinct_shapes.emplace_back("mono_precincts_lrcp_parts", s);
+    s = Shape();
+    s.format = 1; s.depth = 9; s.levels = 2; s.width = 77; s.height = 45; s.tile_width = 50; s.tile_height = 45;
+    s.image_x = 5; s.image_y = 3; s.tile_x = 1; s.tile_y = 2; s.block32 = true;
+    s.layers = 3; s.random_layers = true; s.order = 1; s.tile_parts = true;
+    s.precincts = {0x33, 0x44, 0x65, 0xff, 0xff, 0xff};
+    precinct_shapes.emplace_back("rgb_precincts_rlcp_parts", s);
+    s.order = 2; s.layers = 2;
+    precinct_shapes.emplace_back("rgb_precincts_rpcl_parts", s);
+    s.order = 3;
+    precinct_shapes.emplace_back("rgb_precincts_pcrl_parts", s);
+    s.order = 4;
+    precinct_shapes.emplace_back("rgb_precincts_cprl_parts", s);
+    // 4:2:2 chroma with XRsiz 2 meets the luma precincts at shifted reference positions
+    s = Shape();
+    s.format = 2; s.depth = 10; s.levels = 3; s.width = 90; s.height = 40; s.tile_width = 90; s.tile_height = 40;
+    s.image_x = 3; s.image_y = 1; s.tile_x = 1; s.tile_y = 0;
+    s.layers = 2; s.random_layers = true; s.order = 2; s.tile_parts = true;
+    s.precincts = {0x22, 0x32, 0x33, 0x43, 0xff, 0xff};
+    precinct_shapes.emplace_back("yuv422_precincts_rpcl_parts", s);
+    s.order = 3; s.tile_parts = false;
+    precinct_shapes.emplace_back("yuv422_precincts_pcrl", s);
+    s.order = 4; s.tile_parts = true;
+    precinct_shapes.emplace_back("yuv422_precincts_cprl_parts", s);
+    s.order = 0; s.layers = 3;
+    precinct_shapes.emplace_back("yuv422_precincts_lrcp_parts", s);
+    // Precincts of one sample at resolution 0 and 2x1 cells above, on a small tile grid
+    s = Shape();
+    s.format = 2; s.depth = 8; s.levels = 1; s.width = 21; s.height = 13; s.tile_width = 11; s.tile_height = 7;
+    s.image_x = 2; s.image_y = 1; s.tile_x = 1; s.tile_y = 1; s.block32 = true;
+    s.layers = 2; s.random_layers = true; s.order = 3;
+    s.precincts = {0x00, 0x12, 0xff, 0xff, 0xff, 0xff};
+    precinct_shapes.emplace_back("yuv422_tiny_precincts_pcrl", s);
+    // Tile-parts alone, default precincts
+    s = Shape();
+    s.format = 1; s.depth = 8; s.levels = 2; s.width = 64; s.height = 48; s.tile_width = 32; s.tile_height = 48;
+    s.layers = 4; s.random_layers = true; s.order = 0; s.tile_parts = true; s.block32 = true;
+    precinct_shapes.emplace_back("rgb_lrcp_4layers_parts", s);
+    s.order = 1;
+    precinct_shapes.emplace_back("rgb_rlcp_4layers_parts", s);
+    for (const auto& [name, shape] : precinct_shapes) {
+      const FrameCase* frame = make(name, shape, channel % 8, channel % 2);
+      ++channel;
+      if (frame) bench.run(*frame);
+    }
+  }
+
   // Random shapes on this seed
   traffic(memory, source, sink, 0.2, 200);
   for (unsigned n = 0; n < 40; ++n) {
@@ -891,6 +994,8 @@ int main(int argc, char** argv) {
     s.order = static_cast<unsigned>(rng.below(5));
     s.max_jobs = static_cast<unsigned>(rng.range(1, 4));
     if (rng.chance(0.3)) s.budget = static_cast<uint32_t>(rng.range(1500, 6000));
+    if (rng.chance(0.4)) s.precincts = draw_precincts(rng);
+    s.tile_parts = rng.chance(0.4);
     const FrameCase* frame = make("random" + std::to_string(n), s, static_cast<unsigned>(rng.below(8)),
                                   static_cast<unsigned>(rng.below(2)));
     if (frame) bench.run(*frame);

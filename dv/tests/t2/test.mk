@@ -1,5 +1,6 @@
 # fj_t2 on fj_mem against the packet model: tile bytes and framing for every order and layer count,
-# jobs, trimming, refused frames, ring drops, read errors and resets, and the throughput figures.
+# small precincts (4:2:2 included), tile-parts, jobs, trimming, refused frames, ring drops, read
+# errors and resets, and the throughput figures.
 # The four-state runs take the short case (+short=1).
 TESTS += t2_unit
 t2_unit_TOP    := fj_t2_tb
@@ -7,7 +8,7 @@ t2_unit_F      := dv/tests/t2/tb.f
 t2_unit_CPP    := dv/tests/t2/t2_unit.cpp dv/harness/axi_mem.cpp dv/model/fj_model_encoder.cpp \
   dv/model/fj_model_t2.cpp dv/model/fj_model_codestream.cpp dv/model/fj_model_rate.cpp \
   dv/model/fj_model_frame.cpp dv/model/fj_model_ingest.cpp dv/model/fj_model_dwt.cpp \
-  dv/model/fj_model_spill.cpp dv/model/fj_model_t1.cpp dv/model/fj_model_mq.cpp
+  dv/model/fj_model_spill.cpp dv/model/fj_model_t1.cpp dv/model/fj_model_mq.cpp dv/model/fj_model_rdest.cpp
 t2_unit_SEEDS  := 1 2 3
 t2_unit_CYCLES := 20000000
 t2_unit_FOURSTATE_CYCLES := 200000

@@ -1,5 +1,6 @@
 // Chunk order of fj_t2 as fj_out relies on it: FRAME_START, then tiles of
-// TILE_START, DATA and TILE_END, then FRAME_END, all of the started frame
+// TILE_START, DATA, PART_START and TILE_END, then FRAME_END, all of the started
+// frame, with exactly the tile-parts that TILE_START announced
 module fj_out_intake_chk
   import fj_pkg::*;
 (
@@ -13,9 +14,11 @@ module fj_out_intake_chk
     input logic       reading
 );
 
-  logic in_frame_q;
-  logic in_tile_q;
-  logic take;
+  logic       in_frame_q;
+  logic       in_tile_q;
+  logic       take;
+  logic [7:0] part_q;
+  logic [7:0] parts_q;
 
   assign take = chunk_valid && chunk_ready;
 
@@ -23,10 +26,17 @@ module fj_out_intake_chk
     if (!rst_n) begin
       in_frame_q <= 1'b0;
       in_tile_q  <= 1'b0;
+      part_q     <= '0;
+      parts_q    <= '0;
     end else if (take) begin
       unique case (chunk.chunk)
         CHUNK_FRAME_START: in_frame_q <= 1'b1;
-        CHUNK_TILE_START:  in_tile_q <= 1'b1;
+        CHUNK_TILE_START: begin
+          in_tile_q <= 1'b1;
+          part_q    <= '0;
+          parts_q   <= chunk.data[0];
+        end
+        CHUNK_PART_START:  part_q <= part_q + 1'b1;
         CHUNK_TILE_END:    in_tile_q <= 1'b0;
         CHUNK_FRAME_END:   in_frame_q <= 1'b0;
         default: begin
@@ -48,8 +58,25 @@ module fj_out_intake_chk
 
   a_tile_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      take && (chunk.chunk == CHUNK_DATA || chunk.chunk == CHUNK_TILE_END) |-> in_tile_q)
-  else $error("%m: DATA or TILE_END outside a tile");
+      take && (chunk.chunk == CHUNK_DATA || chunk.chunk == CHUNK_TILE_END ||
+               chunk.chunk == CHUNK_PART_START) |-> in_tile_q)
+  else $error("%m: DATA, PART_START or TILE_END outside a tile");
+
+  // Tile-parts as announced
+  a_part_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take && chunk.chunk == CHUNK_TILE_START |-> chunk.data[0] != '0)
+  else $error("%m: TILE_START announces no tile-part");
+
+  a_part_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take && chunk.chunk == CHUNK_PART_START |-> part_q + 8'd1 < parts_q)
+  else $error("%m: PART_START past the announced tile-parts");
+
+  a_part_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take && chunk.chunk == CHUNK_TILE_END |-> part_q + 8'd1 == parts_q)
+  else $error("%m: TILE_END before the last announced tile-part");
 
   a_tile_start :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -63,7 +90,7 @@ module fj_out_intake_chk
 
   a_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
-      chunk_valid |-> chunk.chunk <= CHUNK_FRAME_END)
+      chunk_valid |-> chunk.chunk <= CHUNK_PART_START)
   else $error("%m: unknown chunk kind");
 
 endmodule

@@ -20,3 +20,17 @@ bind fj_t2 fj_t2_chk u_t2_chk (
     .keep_full    (keep_full),
     .keep_release (keep_release)
 );
+
+bind fj_t2_frame fj_t2_order_chk u_order_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .setup_done   (order_setup_done),
+    .part_count   (part_count),
+    .request_valid(request_valid),
+    .request_ready(request_ready),
+    .request      (request),
+    .finished     (order_finished),
+    .grid_valid   (grid_valid),
+    .grid_ready   (grid_ready),
+    .grid         (grid)
+);
