@@ -533,7 +533,9 @@ and the LL band passed to the next level stay 22-bit words. A coefficient that
 leaves the transform (every subband of every level, the LL band of the deepest
 level and, with zero levels, the samples themselves) is rounded once, to an
 18-bit word with 14 - B fractional bits, as ``(v + 8) >> 4`` saturated to 18
-bits signed.
+bits signed. A 9/7 value that saturates, in a lifting step or in this
+rounding, raises ``CLIP`` for its tile's channel when the tile leaves the
+transform.
 
 In reversible mode the quantizer passes the integer coefficient through. A
 magnitude beyond 16 bits is clipped to 65535 with its sign kept and raises
@@ -553,7 +555,11 @@ LL, 1 for HL and LH and 2 for HH. For a coefficient word y (18 bits with
 
 where r is the subband's reciprocal, from 8390656 to 16777216, and the shift
 is from 7 to 40. No divide is needed per coefficient: r is formed once per
-subband when the quantizer loads a frame's steps, by shift and subtract. With
+subband when the quantizer loads a frame's steps, by shift and subtract.
+Because r is rounded down, a coefficient that is an exact multiple of a step
+with a mantissa other than zero can give one less than the exact quotient
+(about four in ten thousand random coefficients). That is the rule, and the
+model follows it. With
 ``Mb = GUARD + e - 1`` and M the smaller of Mb and 16 (zero when Mb is
 negative), a magnitude of ``2^M`` or more is clipped to ``2^M - 1`` with its
 sign kept and raises ``CLIP``. The sign is that of y, and zero is stored with
@@ -587,6 +593,11 @@ signed for a 64x64 block.
 A block may be coded as up to 16 jobs of consecutive planes. Because of RESET
 and TERMALL, each pass codeword depends only on the block's coefficients, the
 plane and the pass type, so the jobs give the same bytes as one job.
+
+When a coder has taken its next job before forming the last coefficient of the
+current one, it forms the next job's first coefficient at most 16 cycles after
+that last coefficient, not counting cycles in which its scan waits for room in
+a symbol FIFO.
 
 Codestream
 ----------
@@ -663,8 +674,10 @@ header order.
 
 Rate control keeps a prefix of each block's coded passes. After layer l a
 block has sent the smaller of its cumulative pass count for layer l (record
-bytes 4 to 7) and its kept count, so layer l adds the passes from that number
-for layer l - 1 (zero before layer 0) up to this one. A block is first
+bytes 4 to 7) and its kept count, and after the last layer it has sent its
+kept count, so layer l adds the passes from that number for layer l - 1 (zero
+before layer 0) up to this one. The last layer thus also carries the kept
+passes of the extra plane that the coders code below the selection. A block is first
 included in the first layer that gives it a pass, and a block with no pass
 kept is never included. Its inclusion tag tree leaf is that layer, or the
 layer count when there is none. A resolution that is empty in the
@@ -724,8 +737,9 @@ whose block grid in the precinct is m blocks on its longer side.
    ``L(g) - L(max(1, s)) + W`` in the log2 domain of Pass selection, for its
    gain g (the difference of D over the group), its length s (the difference
    of R) and the weight W of the block's subband (Subband weights), held
-   within -32767 to 32767, and it is -32768 when g is below 1. A group after the first of its
-   block takes the smaller of that value and the previous group's slope.
+   within -32767 to 32767, and it is -32768 when g is below 1. A group after
+   the first of its block takes the smaller of that value and the previous
+   group's slope.
    L rounds each side, and without this a later group could land a few steps
    above an earlier one. The bin is
    ``(slope + 32768) >> 5``, from 0 to 2047.
@@ -739,8 +753,10 @@ whose block grid in the precinct is m blocks on its longer side.
    every group above the cut bin. The groups of the cut bin are then visited
    in frame order, and in pass order within a block. A group extends its
    block's kept count to its end and adds its cost to U, unless that would
-   take U above A or its first pass differs from the block's kept count. The
-   first group that fails either test ends the visit for the whole frame.
+   take U above A or its first pass differs from the block's kept count. A
+   group that fails either test is skipped, and the visit goes on with the
+   next group, so a block stops at its first skipped group while later blocks
+   can still fill what is left.
 
 .. list-table::
    :header-rows: 1
@@ -786,8 +802,8 @@ AXI, CONFIG or BUDGET make no update. The rate unit sends a frame's sizes only
 after the frame's completion entry has left the output unit, with status AXI
 when that entry's status is AXI. With C the frame's bytes before trimming
 (fixed costs plus every coded pass) and B its budget, the update adds
-``(L(C) - L(B + B / 32)) / 2`` (arithmetic shift) to the threshold, which
-saturates at the 16-bit signed range. A frame that applies a copy with
+``L(C) - L(B + B / 32)`` to the threshold, which saturates at the 16-bit
+signed range. A frame that applies a copy with
 ``CFG_THRESHOLD.LOAD`` uses ``CFG_THRESHOLD.VALUE`` as its threshold, and
 updates from earlier frames are dropped. Frames of a channel are decided in
 the order they started, so their updates arrive in that order.
@@ -829,12 +845,13 @@ bit of x, m the five bits below it (zero where x has fewer bits), and
 Subband weights), ``bits[p]`` below 1 counts as 1, and a ``d[p]`` below 1
 gives the lowest slope, -32768. The threshold of the last of n layers is the
 frame's threshold, and layer l < n - 1 adds ``16 * CFG_LAYER_OFFSET.Ll``. Layer
-l takes the planes from the top down while their slope is at least its
-threshold, stopping at the first that is not. Its cumulative pass count is
+l takes the k planes from the top down to the lowest plane whose slope is at
+least its threshold (k is zero when no plane reaches it), so a plane of low
+slope between two that reach it is taken as well. Its cumulative pass count is
 ``3 k - 2`` for k planes (zero for none), and never less than the layer
 before. The counts of layers beyond the configured number repeat the last
-layer's count. In the reversible path every plane of every block is selected for the
-first layer.
+layer's count. In the reversible path every plane of every block is selected
+for the first layer.
 
 The coders code the planes of the last layer plus one more, where the block
 has one. The record's pass count is the number of passes coded.
@@ -851,25 +868,63 @@ Subband weights
 ~~~~~~~~~~~~~~~
 
 A plane's ``d[p]`` and a group's gain count squared error in quantized
-magnitudes. To compare slopes across subbands in terms of squared error in
-the image, the irreversible path adds the weight
+magnitudes. To compare slopes across subbands as squared error in the image,
+the irreversible path adds the weight
 
 ``W = G + 512 (g - e) + 2 T[u >> 6]``
 
-to each slope, in the same log2 domain. The last two terms are the log2 of
-the squared step of the irreversible quantizer (Sample transforms), without
-the sample depth, which
-is the same for every subband of a frame, and T is the table of Pass
-selection. G is ``round(256 log2 E)``, where E is the energy of the subband's
-synthesis basis: the sum of the squares of the samples that the standard's
-inverse 9/7 transform makes from a single coefficient of value 1 in the
-middle of the subband of a large tile. It depends on the band and on the
-subband's level (level 1 is the finest, resolution r is level
-``LEVELS + 1 - r``), and for the LL band on the level count:
+to each slope, in the same log2 domain. Here g is the band gain, e and u are
+the exponent and mantissa of the subband's step (Sample transforms), and T is
+the table of Pass selection. The last two terms are the log2 of the squared
+step. They leave out the sample depth, because it is the same for every
+subband of a frame.
 
-.. (the table of G is given here)
+G is ``round(256 log2 E)``, where E is the energy of the subband's synthesis
+basis: the sum of the squares of the samples that the standard's inverse 9/7
+transform makes from a single coefficient of value 1 in the middle of the
+subband of a large tile. The inverse scales low-pass samples by K and
+high-pass samples by 1/K, which undoes the scaling of Sample transforms. G
+depends on the band and on the subband's level, where level 1 is the finest
+and resolution r is level ``LEVELS + 1 - r``. The LL band lies at level
+``LEVELS``, so its G depends on the level count, and the LL column gives it
+for ``LEVELS`` equal to the row's level. With zero levels the tile-component
+is the LL band and G is 0.
 
-The reversible path uses W = 0 for every subband.
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Level
+     - LL
+     - HL and LH
+     - HH
+   * - 0
+     - 0
+     -
+     -
+   * - 1
+     - 499
+     - 8
+     - -483
+   * - 2
+     - 1046
+     - 511
+     - -25
+   * - 3
+     - 1574
+     - 1057
+     - 541
+   * - 4
+     - 2090
+     - 1584
+     - 1078
+   * - 5
+     - 2603
+     - 2100
+     - 1597
+
+The table is computed by ``dv/gen/subband_weights.py``. The reversible path
+uses W = 0 for every subband.
 
 Scheduling
 ----------
