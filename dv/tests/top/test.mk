@@ -1,10 +1,10 @@
 # fj_top end to end on channel 0: lossless frames byte for byte against the encoder model, ffmpeg
 # round trips, the codestream invariants, budget, ring, AXI-error and reset cases, and input
 # samples per cycle. The three tests share one build; +short=1 runs the short case alone.
-TOP_LOSSLESS_CPP := dv/tests/top/top_lossless.cpp dv/harness/axi_mem.cpp dv/gen/ffdecode.cpp \
-  dv/model/fj_model_encoder.cpp dv/model/fj_model_t2.cpp dv/model/fj_model_codestream.cpp \
-  dv/model/fj_model_rate.cpp dv/model/fj_model_frame.cpp dv/model/fj_model_ingest.cpp dv/model/fj_model_dwt.cpp \
-  dv/model/fj_model_spill.cpp dv/model/fj_model_t1.cpp dv/model/fj_model_mq.cpp
+TOP_MODEL_CPP := $(sort $(wildcard dv/model/fj_model_*.cpp))
+TOP_BENCH_CPP := dv/tests/top/top_bench.cpp dv/tests/top/lossy_cases.cpp dv/harness/axi_mem.cpp \
+  dv/gen/ffdecode.cpp $(TOP_MODEL_CPP)
+TOP_LOSSLESS_CPP := dv/tests/top/top_lossless.cpp $(TOP_BENCH_CPP)
 TOP_LOSSLESS_ARGS := +frames=dv/tests/cases/frames +peak=dv/tests/cases/peak
 
 # Every frame of the test set (shared out over six seeds), multi-tile odd origins and the peak frame,
@@ -53,3 +53,53 @@ top_trim_CYCLES     := 20000000
 top_trim_ARGS       := $(TOP_LOSSLESS_ARGS)
 top_trim_SIMULATORS := verilator
 top_trim_OUTSIDE_CI := 1
+
+# Irreversible frames of every kind against the encoder model, ffmpeg within 0.1 dB of the model's
+# reconstruction, the codestream invariants and CLIP. The three tests share one build on the same
+# fj_top model as the lossless tests; +short=1 runs the short case alone.
+TOP_LOSSY_CPP := dv/tests/top/top_lossy.cpp $(TOP_BENCH_CPP)
+TOP_LOSSY_ARGS := +frames=dv/tests/cases/frames +peak=dv/tests/cases/peak
+
+# The matrix of every test frame with a kind, levels, block sizes, step sets, 4:1, 10:1 and 20:1
+# and one or two layers, shared out over six seeds and queued back to back
+TESTS += top_lossy
+top_lossy_TOP        := fj_top
+top_lossy_F          := dv/tests/top/tb.f
+top_lossy_CPP        := $(TOP_LOSSY_CPP)
+top_lossy_SEEDS      := 1 2 3 4 5 6
+top_lossy_CYCLES     := 40000000
+top_lossy_ARGS       := $(TOP_LOSSY_ARGS)
+top_lossy_SIMULATORS := verilator
+top_lossy_OUTSIDE_CI := 1
+
+# Mean fill at 10:1 and PSNR against the post-compression optimum at 4:1, 10:1 and 20:1 on runs
+# of one frame (seed s takes figure frame s); seed 1 adds the coefficients of one frame per kind
+# against dv/gen/dwt97.py, a clipping step, pure noise, BUDGET and zero blocks beside 16-plane blocks
+TESTS += top_lossy_targets
+top_lossy_targets_TOP        := fj_top
+top_lossy_targets_F          := dv/tests/top/tb.f
+top_lossy_targets_CPP        := $(TOP_LOSSY_CPP)
+top_lossy_targets_BUILD_AS   := top_lossy
+top_lossy_targets_SEEDS      := 1 2 3 4 5 6 7 8
+top_lossy_targets_CYCLES     := 60000000
+top_lossy_targets_ARGS       := $(TOP_LOSSY_ARGS)
+top_lossy_targets_SIMULATORS := verilator
+top_lossy_targets_OUTSIDE_CI := 1
+
+# A 64x64 crop of a gray frame at 10:1, a reset with a frame in flight, accesses in the first
+# cycle after it, and the frame again, in every simulator
+TESTS += top_lossy_short
+top_lossy_short_TOP      := fj_top
+top_lossy_short_F        := dv/tests/top/tb.f
+top_lossy_short_CPP      := $(TOP_LOSSY_CPP)
+top_lossy_short_BUILD_AS := top_lossy
+top_lossy_short_SEEDS    := 1
+top_lossy_short_CYCLES   := 4000000
+top_lossy_short_ARGS     := $(TOP_LOSSY_ARGS)
+
+# The model's own irreversible codestreams: ffmpeg within 0.1 dB of the model's reconstruction on
+# every case of the matrix. RUN_ARGS=+figures=1 adds the fill and quality figures of the model alone.
+MODEL_TESTS += top_lossy_model
+top_lossy_model_CPP   := dv/tests/top/lossy_model.cpp dv/tests/top/lossy_cases.cpp dv/gen/ffdecode.cpp $(TOP_MODEL_CPP)
+top_lossy_model_SEEDS := 1
+top_lossy_model_ARGS  := $(TOP_LOSSY_ARGS)

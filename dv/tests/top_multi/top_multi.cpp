@@ -1,0 +1,655 @@
+// fj_top with eight channels at once: own configurations, drops, shadow changes, isolation and shares
+#include <algorithm>
+#include <cinttypes>
+#include <cstdint>
+#include <cstdio>
+#include <deque>
+#include <map>
+#include <string>
+#include <vector>
+
+#include "../top/lossy_cases.h"
+#include "../top/top_bench.h"
+#include "Vfj_top.h"
+#include "axi_mem.h"
+#include "axil_driver.h"
+#include "fj_model_encoder.h"
+#include "fj_model_frame.h"
+#include "fj_regs.h"
+#include "sim.h"
+#include "verilated.h"
+
+namespace {
+
+using namespace fj::top;
+
+// Codestream and coded-scratch write bursts of each channel, from the write address channel
+class WriteWatch : public fj::Agent {
+ public:
+  explicit WriteWatch(Top& top) : top_(top) {}
+  void drive(const fj::Tick&) override {}
+  void commit(const fj::Tick& tick) override {
+    if (tick.in_reset || !(top_.m_axi_awvalid && top_.m_axi_awready)) return;
+    const unsigned client = (top_.m_axi_awid >> 4) & 3u;
+    const uint32_t address = top_.m_axi_awaddr;
+    if (client != 1 || address < kCodedBase || address >= kCodedBase + kChannels * kScratchBytes) return;
+    coded_beats[(address - kCodedBase) / kScratchBytes] += top_.m_axi_awlen + 1u;
+  }
+  void clear() { std::fill(std::begin(coded_beats), std::end(coded_beats), 0); }
+  uint64_t coded_beats[kChannels] = {};
+
+ private:
+  Top& top_;
+};
+
+struct Context {
+  fj::Sim<Top>& sim;
+  fj::AxiMem& memory;
+  fj::AxilDriver& axil;
+  AddressWatch& watch;
+  WriteWatch& writes;
+  Bench& bench;
+  bool irreversible;
+  bool tile_parts;  // +tile_parts=0 leaves them out until the block writes them
+  uint64_t channels;  // +channels=mask keeps the frames of these channels only, to cut down a case
+};
+
+// Frame latency (push to completion) of every good frame, by tag
+struct Traffic {
+  std::map<uint32_t, uint64_t> pushed;
+  std::map<uint32_t, uint64_t> latency;
+  std::map<uint32_t, unsigned> channel;
+  uint64_t first_push = 0;
+  uint64_t last_completion = 0;
+};
+
+// Feeds each channel's frames in order as its descriptor queue takes them and checks every
+// completion, with all channels running at once
+void run_channels(Context& t, std::vector<std::deque<FrameJob>> lanes, Traffic* traffic) {
+  Bench& bench = t.bench;
+  fj::Sim<Top>& sim = t.sim;
+  uint64_t limit = sim.cycle();
+  for (const std::deque<FrameJob>& lane : lanes)
+    for (const FrameJob& job : lane) limit += Bench::frame_cycle_limit(job);
+  traffic->first_push = sim.cycle();
+  bench.on_good_frame([&](const FrameJob& job, const FrameResult& result) {
+    traffic->latency[job.tag] = result.cycle - traffic->pushed[job.tag];
+    traffic->last_completion = std::max(traffic->last_completion, result.cycle);
+  });
+
+  for (unsigned c = 0; c < lanes.size(); ++c)
+    if ((t.channels >> c & 1u) == 0) lanes[c].clear();
+
+  // a stalled channel is named long before the cycle limit of all frames would end the run
+  constexpr uint64_t kStall = 150000;
+  uint64_t progress = sim.cycle();
+  size_t completions = 0;
+  while (!bench.failed()) {
+    bool busy = false;
+    for (unsigned c = 0; c < lanes.size() && !bench.failed(); ++c) {
+      std::deque<FrameJob>& lane = lanes[c];
+      busy = busy || !lane.empty() || bench.outstanding(c) > 0;
+      if (lane.empty() || bench.outstanding(c) >= kQueueDepth - 1) continue;
+      const uint32_t status = bench.read(channel_register(c, FJ_CH_STATUS));
+      const unsigned queued = (status & FJ_CH_STATUS_DESC_COUNT_MASK) >> FJ_CH_STATUS_DESC_COUNT_SHIFT;
+      if ((status & FJ_CH_STATUS_PENDING_MASK) != 0 || queued >= kQueueDepth) continue;
+      traffic->pushed[lane.front().tag] = sim.cycle();
+      traffic->channel[lane.front().tag] = c;
+      bench.push(lane.front());
+      lane.pop_front();
+    }
+    bench.service_pending();
+    for (unsigned c = 0; c < kChannels; ++c) {
+      uint32_t tag = 0;
+      while (bench.service().has_entry(c) && !bench.failed()) {
+        bench.finish_next(c, 1, &tag);
+        ++completions;
+        progress = sim.cycle();
+      }
+    }
+    if (!busy) break;
+    if (sim.cycle() % 65536 < 32) {
+      std::printf("cycle %" PRIu64 ": frames outstanding", sim.cycle());
+      for (unsigned c = 0; c < kChannels; ++c) std::printf(" %zu", bench.outstanding(c) + lanes[c].size());
+      std::printf("\n");
+      std::fflush(stdout);
+    }
+    if (sim.cycle() > limit || sim.cycle() > progress + kStall) {
+      for (unsigned c = 0; c < kChannels; ++c)
+        if (bench.outstanding(c) > 0)
+          std::printf("channel %u: %zu frames outstanding, CH_STATUS 0x%08x\n", c, bench.outstanding(c),
+                      bench.read(channel_register(c, FJ_CH_STATUS)));
+      bench.fail("no completion for %" PRIu64 " cycles after %zu completions", sim.cycle() - progress, completions);
+      break;
+    }
+    sim.step(32);
+  }
+  bench.on_good_frame(nullptr);
+}
+
+// Register values of one channel's frame: levels, block size, order, layers, tile-parts, weight
+struct Variant {
+  const char* frame;
+  unsigned levels;
+  bool block32;
+  unsigned order;
+  unsigned layers;
+  bool tile_parts;
+  int64_t tile_width;
+  int64_t tile_height;
+  int64_t x_offset;
+  int64_t y_offset;
+  int64_t tile_x_offset;
+  int64_t tile_y_offset;
+  bool trimmed;  // a budget between the fixed costs and the full size
+};
+
+// One row per channel; every seed turns the table by its own amount
+const Variant kVariants[kChannels] = {
+    {"checker_96x64_gray8", 5, false, 0, 1, false, 0, 0, 0, 0, 0, 0, false},
+    {"testsrc2_96x64_rgb8", 3, true, 1, 2, true, 0, 0, 0, 0, 0, 0, false},
+    {"zoneplate_97x65_yuv422_10", 2, true, 2, 1, true, 0, 0, 0, 0, 0, 0, false},
+    {"mandelbrot_96x64_rgb10", 2, false, 3, 3, true, 48, 32, 0, 0, 0, 0, false},
+    {"life_131x77_gray8", 3, true, 4, 4, true, 53, 41, 7, 5, 3, 2, false},
+    {"smptebars_97x65_rgb12", 4, false, 0, 4, true, 0, 0, 0, 0, 0, 0, true},
+    {"noise_96x64_gray8", 0, true, 1, 1, false, 0, 0, 0, 0, 0, 0, true},
+    {"flatdev_97x65_gray10", 1, false, 2, 2, true, 0, 0, 0, 0, 0, 0, false},
+};
+
+std::string variant_label(const Variant& v, unsigned channel) {
+  static const char* const orders[] = {"LRCP", "RLCP", "RPCL", "PCRL", "CPRL"};
+  char text[160];
+  std::snprintf(text, sizeof(text), "ch%u %s L%u %s %s x%u%s%s%s", channel, v.frame, v.levels, v.block32 ? "32" : "64",
+                orders[v.order], v.layers, v.tile_parts ? " parts" : "", v.tile_width ? " tiled" : "",
+                v.trimmed ? " trimmed" : "");
+  return text;
+}
+
+// A channel's frame of a variant, with the weight and, for a trimmed variant, a budget a third of
+// the way from the fixed costs to the full size
+FrameJob variant_job(Context& t, const Variant& v, unsigned channel, unsigned weight = 1) {
+  Bench& bench = t.bench;
+  const model::Frame& frame = bench.frame(v.frame);
+  model::EncoderConfig config = lossless_config(frame, v.levels, v.block32, v.tile_width, v.tile_height, v.x_offset,
+                                                v.y_offset, v.tile_x_offset, v.tile_y_offset);
+  config.set_order(v.order, v.layers);
+  config.set_tile_parts(v.tile_parts && t.tile_parts);
+  config.at(FJ_CFG_SCHED) = (weight << FJ_CFG_SCHED_WEIGHT_SHIFT) & FJ_CFG_SCHED_WEIGHT_MASK;
+  const std::string label = variant_label(v, channel);
+  if (!v.trimmed) return bench.prepare(v.frame, config, label, channel);
+
+  FrameJob job = bench.prepare(v.frame, config, label, channel);
+  const int64_t floor_bytes =
+      job.expected.fixed_bytes + (job.expected.rate.empty_units + model::kUnitsPerByte - 1) / model::kUnitsPerByte;
+  const int64_t top = static_cast<int64_t>(job.expected.codestream.size());
+  job.config.set_budget(static_cast<uint32_t>(floor_bytes + (top - floor_bytes) / 3));
+  job.expected = model::encode_frame(job.planes, job.config);
+  job.label += " budget " + std::to_string(job.config.budget());
+  t.sim.check(job.expected.rate.trimmed, "%s: the model did not trim", job.label.c_str());
+  job.decode = DecodeCheck::kDecodes;
+  return job;
+}
+
+// A 9/7 frame that loads its own settled threshold, so that its codestream does not depend on the
+// channel's frames before it
+FrameJob lossy_job(Context& t, const fj::lossy::LossyCase& lossy, unsigned channel) {
+  const model::Frame& frame = t.bench.frame(lossy.frame);
+  model::EncoderConfig config = fj::lossy::lossy_config(frame, lossy);
+  const int16_t threshold = fj::lossy::case_threshold(frame, lossy);
+  config.at(FJ_CFG_THRESHOLD) = FJ_CFG_THRESHOLD_LOAD_MASK | static_cast<uint16_t>(threshold);
+  FrameJob job = t.bench.prepare(lossy.frame, config, "ch" + std::to_string(channel) + " 9/7 " + lossy.label(), channel);
+  job.decode = DecodeCheck::kDecodes;
+  return job;
+}
+
+// Every channel's rings, pointers at zero
+void set_all_rings(Bench& bench, uint32_t size = kDefaultRing) {
+  for (unsigned c = 0; c < kChannels; ++c) bench.set_ring(size, c);
+}
+
+// Eight channels, each its own configuration, one frame each
+std::vector<std::deque<FrameJob>> mixed_round(Context& t, unsigned turn) {
+  std::vector<std::deque<FrameJob>> lanes(kChannels);
+  for (unsigned c = 0; c < kChannels; ++c)
+    lanes[c].push_back(variant_job(t, kVariants[(c + turn) % kChannels], c));
+  return lanes;
+}
+
+// Frames cropped to a corner so that the short case stays short
+FrameJob small_job(Context& t, const char* name, unsigned channel, unsigned levels, bool block32, unsigned order,
+                   unsigned width, unsigned height) {
+  model::EncoderConfig config = lossless_config(t.bench.frame(name), levels, block32);
+  config.set_frame(width, height);
+  config.set_tile(width, height);
+  config.set_order(order, 1 + channel % 2);
+  config.set_tile_parts(channel % 3 == 0 && t.tile_parts);
+  return t.bench.prepare(name, config, "ch" + std::to_string(channel) + " small " + name, channel);
+}
+
+// A reset with every channel busy and accesses in its first cycle, then eight small frames at once;
+// kept near 35,000 cycles for CI
+void short_case(Context& t) {
+  Bench& bench = t.bench;
+  const char* const names[] = {"checker_96x64_gray8", "noise_96x64_gray8", "life_131x77_gray8",
+                               "flatdev_97x65_gray10"};
+  for (unsigned c = 1; c < kChannels; ++c) bench.push(small_job(t, names[c % 4], c, 2, false, 0, 48, 32));
+  bench.reset_under_traffic(small_job(t, names[0], 0, 2, false, 0, 48, 32), t.watch);
+  for (unsigned c = 1; c < kChannels; ++c) {
+    t.sim.check(bench.read(channel_register(c, FJ_CH_STATUS)) == 0, "ch%u: CH_STATUS after reset", c);
+    t.sim.check(bench.read(channel_register(c, FJ_INT_ENABLE)) == 0, "ch%u: INT_ENABLE after reset", c);
+    bench.set_ring(kDefaultRing, c);
+  }
+
+  std::vector<std::deque<FrameJob>> lanes(kChannels);
+  for (unsigned c = 0; c < kChannels; ++c)
+    lanes[c].push_back(small_job(t, names[c % 4], c, c % 3, c % 2 != 0, c % 5, 16 + 4 * c, 16));
+  Traffic traffic;
+  run_channels(t, lanes, &traffic);
+}
+
+// Two rounds of the eight configurations at once, turned by three channels between rounds; channel 3
+// changes its shadow configuration through APPLY between its frames, and a frame with precincts
+// below the default size is refused with CONFIG, as the Errors table of the specification states
+void mixed_case(Context& t) {
+  Bench& bench = t.bench;
+  const unsigned turn = static_cast<unsigned>(t.sim.seed());
+  std::vector<std::deque<FrameJob>> lanes(kChannels);
+  for (unsigned round = 0; round < 2; ++round) {
+    std::vector<std::deque<FrameJob>> next = mixed_round(t, turn + 3 * round);
+    for (unsigned c = 0; c < kChannels; ++c) lanes[c].push_back(next[c].front());
+  }
+
+  // channel 3: filter and level count from frame to frame, then small precincts
+  {
+    const model::Frame& frame = bench.frame("testsrc2_96x64_rgb8");
+    std::deque<FrameJob>& lane = lanes[3];
+    model::EncoderConfig config = lossless_config(frame, 1, false);
+    lane.push_back(bench.prepare("testsrc2_96x64_rgb8", config, "ch3 shadow L1 64", 3));
+    config = lossless_config(frame, 5, true);
+    config.set_order(4, 2);
+    lane.push_back(bench.prepare("testsrc2_96x64_rgb8", config, "ch3 shadow L5 32 CPRL x2", 3));
+    if (t.irreversible) {
+      fj::lossy::LossyCase lossy;
+      lossy.frame = "testsrc2_96x64_rgb8";
+      lossy.kind = fj::lossy::Kind::kIct;
+      lossy.levels = 4;
+      lossy.layers = 2;
+      lane.push_back(lossy_job(t, lossy, 3));
+    }
+    config = lossless_config(frame, 3, false);
+    config.at(FJ_CFG_PRECINCT0) = 0xffff5566u;
+    FrameJob refused = bench.prepare("testsrc2_96x64_rgb8", config, "ch3 precincts below the default", 3);
+    refused.expected_status = kConfig;
+    lane.push_back(refused);
+    lane.push_back(bench.prepare("testsrc2_96x64_rgb8", lossless_config(frame, 2, true), "ch3 after CONFIG", 3));
+  }
+
+  // 9/7 frames of every kind on four channels
+  if (t.irreversible) {
+    const struct {
+      unsigned channel;
+      const char* frame;
+      fj::lossy::Kind kind;
+      unsigned levels;
+      bool block32;
+      double ratio;
+      unsigned layers;
+    } frames[] = {{1, "perlin_128x96_rgb8", fj::lossy::Kind::kIct, 5, false, 10, 1},
+                  {2, "checker_128x96_yuv422_10", fj::lossy::Kind::k422, 3, true, 4, 2},
+                  {5, "mandelbrot_96x64_rgb10", fj::lossy::Kind::kPlain, 2, false, 20, 4},
+                  {6, "mandelbrot_176x144_gray12", fj::lossy::Kind::kGray, 4, true, 10, 3}};
+    for (const auto& entry : frames) {
+      fj::lossy::LossyCase lossy;
+      lossy.frame = entry.frame;
+      lossy.kind = entry.kind;
+      lossy.levels = entry.levels;
+      lossy.block32 = entry.block32;
+      lossy.ratio = entry.ratio;
+      lossy.layers = entry.layers;
+      lanes[entry.channel].push_back(lossy_job(t, lossy, entry.channel));
+    }
+  }
+
+  Traffic traffic;
+  run_channels(t, lanes, &traffic);
+}
+
+// Drops on four channels while the other four run: a ring that fills mid-tile (1), a held-full ring
+// (2), an AXI error on pixel reads (5), a budget below the headers (6); every drop is followed by
+// a good frame on its channel
+void drop_case(Context& t) {
+  Bench& bench = t.bench;
+  fj::Sim<Top>& sim = t.sim;
+  const unsigned turn = static_cast<unsigned>(sim.seed());
+  std::vector<std::deque<FrameJob>> lanes(kChannels);
+  for (unsigned c : {0u, 3u, 4u, 7u}) {
+    lanes[c].push_back(variant_job(t, kVariants[(c + turn) % kChannels], c));
+    lanes[c].push_back(variant_job(t, kVariants[(c + turn + 3) % kChannels], c));
+  }
+
+  // 1: four tiles, the ring room ends inside the third; the next frame fits from zero
+  const model::Frame& tiles = bench.frame("mandelbrot_96x64_rgb10");
+  FrameJob fill = bench.prepare("mandelbrot_96x64_rgb10", lossless_config(tiles, 2, true, 48, 32, 0, 0, 0, 0),
+                                "ch1 ring fills mid-tile", 1);
+  const model::EncodedTile& third = fill.expected.tiles.at(2);
+  const uint32_t ring = round16(third.packet_offset + third.packet_bytes / 2) + 16;
+  sim.check(round16(fill.expected.codestream.size()) >= ring, "ring case: the frame would fit");
+  fill.expected_status = kRing;
+  FrameJob after_fill = variant_job(t, kVariants[0], 1);
+  after_fill.label += " after the mid-tile drop";
+  sim.check(round16(after_fill.expected.codestream.size()) < ring, "ring case: the next frame does not fit");
+  bench.set_ring(ring, 1);
+  lanes[1].push_back(fill);
+  lanes[1].push_back(after_fill);
+
+  // 2: A fits, B would end on the held read pointer
+  const model::Frame& noise = bench.frame("noise_96x64_gray8");
+  FrameJob held_a = variant_job(t, kVariants[0], 2);
+  held_a.label += " held ring A";
+  FrameJob held_b = bench.prepare("noise_96x64_gray8", lossless_config(noise, 2, false), "ch2 held ring B", 2);
+  const uint32_t size_a = round16(held_a.expected.codestream.size());
+  const uint32_t size_b = round16(held_b.expected.codestream.size());
+  bench.set_ring(size_a + size_b, 2);
+  bench.service().hold(2, true);
+  held_b.expected_status = kRing;
+  lanes[2].push_back(held_a);
+  lanes[2].push_back(held_b);
+
+  // 5: SLVERR on a line of the second plane
+  const model::Frame& rgb = bench.frame("testsrc2_96x64_rgb8");
+  FrameJob bad = bench.prepare("testsrc2_96x64_rgb8", lossless_config(rgb, 5, false), "ch5 AXI error on pixels", 5);
+  t.memory.config().errors.push_back(
+      fj::AxiErrorRange{bad.plane_address[1] + 64u * 20u, 256, fj::kAxiSlvErr, true, false});
+  bad.expected_status = kAxi;
+  lanes[5].push_back(bad);
+  lanes[5].push_back(variant_job(t, kVariants[1], 5));
+
+  // 6: budget below the headers
+  model::EncoderConfig tight = lossless_config(rgb, 5, false);
+  tight.set_budget(100);
+  FrameJob budget = bench.prepare("testsrc2_96x64_rgb8", tight, "ch6 budget below the headers", 6);
+  sim.check(budget.expected.status == model::FrameStatus::kBudget, "model: budget 100 should give BUDGET");
+  budget.expected_status = kBudget;
+  lanes[6].push_back(budget);
+  lanes[6].push_back(variant_job(t, kVariants[5], 6));
+
+  Traffic traffic;
+  run_channels(t, lanes, &traffic);
+  t.memory.config().errors.clear();
+  if (bench.failed()) return;
+  sim.check(bench.read(channel_register(1, FJ_OUT_RING_WRPTR)) == bench.write_pointer(1),
+            "ch1: write pointer after the frame that followed the drop");
+  sim.check(bench.read(channel_register(2, FJ_OUT_RING_WRPTR)) == size_a, "ch2: the held drop moved the write pointer");
+  sim.check(bench.read(channel_register(2, FJ_OUT_RING_RDPTR)) == 0, "ch2: held read pointer moved");
+
+  // released, B fits up to the ring end and A wraps, with the other channels running again
+  bench.service().hold(2, false);
+  std::vector<std::deque<FrameJob>> second(kChannels);
+  FrameJob again_b = bench.prepare("noise_96x64_gray8", lossless_config(noise, 2, false), "ch2 B after release", 2);
+  FrameJob again_a = variant_job(t, kVariants[0], 2);
+  again_a.label += " A wrapped";
+  second[2].push_back(again_b);
+  second[2].push_back(again_a);
+  for (unsigned c : {0u, 3u, 4u, 7u}) second[c].push_back(variant_job(t, kVariants[(c + turn + 5) % kChannels], c));
+  Traffic more;
+  run_channels(t, second, &more);
+  sim.check(bench.read(channel_register(2, FJ_OUT_RING_WRPTR)) == size_a, "ch2: write pointer after the wrap");
+}
+
+// Mean latency of the frames of channels 0 to 6
+double others_latency(const Traffic& traffic) {
+  double sum = 0;
+  unsigned count = 0;
+  for (const auto& [tag, cycles] : traffic.latency) {
+    if (traffic.channel.at(tag) == kChannels - 1) continue;
+    sum += static_cast<double>(cycles);
+    ++count;
+  }
+  return count ? sum / count : 0;
+}
+
+// Channels 0 to 6 run the same frames three times, while channel 7 runs two flat 12-bit frames,
+// then two of pure noise of the same size, then the flat frames into a held-full ring; the others'
+// latency must rise by less than 10%
+void isolation_case(Context& t) {
+  Bench& bench = t.bench;
+  fj::Sim<Top>& sim = t.sim;
+  const char* const others[] = {"checker_96x64_gray8", "testsrc2_96x64_rgb8", "flatdev_96x64_gray8",
+                                "cellauto_128x96_gray8"};
+  auto lanes_with = [&](const char* seventh, const std::string& label) {
+    std::vector<std::deque<FrameJob>> lanes(kChannels);
+    for (unsigned c = 0; c + 1 < kChannels; ++c) {
+      model::EncoderConfig config = lossless_config(bench.frame(others[c % 4]), 3, c % 2 != 0);
+      config.set_frame(64, 48);
+      config.set_tile(64, 48);
+      lanes[c].push_back(bench.prepare(others[c % 4], config, "ch" + std::to_string(c) + " " + others[c % 4], c));
+    }
+    model::EncoderConfig config = lossless_config(bench.frame(seventh), 3, false);
+    config.set_frame(64, 64);
+    config.set_tile(64, 64);
+    for (unsigned k = 0; k < 2; ++k)
+      lanes[kChannels - 1].push_back(bench.prepare(seventh, config, "ch7 " + label + " " + seventh, kChannels - 1));
+    return lanes;
+  };
+
+  // the noise frame and its ordinary twin have the same size, format and depth
+  Traffic baseline;
+  run_channels(t, lanes_with("flatdev_128x96_rgb12", "ordinary"), &baseline);
+  Traffic noisy;
+  if (!bench.failed()) run_channels(t, lanes_with("noise_128x96_rgb12", "noise"), &noisy);
+
+  // held-full: the ring takes the first frame only, the rest are dropped with RING
+  Traffic held;
+  if (!bench.failed()) {
+    std::vector<std::deque<FrameJob>> lanes = lanes_with("flatdev_128x96_rgb12", "held ring");
+    const uint32_t first = round16(lanes[kChannels - 1].front().expected.codestream.size());
+    bench.set_ring(first + 32, kChannels - 1);
+    bench.service().hold(kChannels - 1, true);
+    for (size_t k = 1; k < lanes[kChannels - 1].size(); ++k) lanes[kChannels - 1][k].expected_status = kRing;
+    run_channels(t, lanes, &held);
+    bench.service().hold(kChannels - 1, false);
+    bench.set_ring(kDefaultRing, kChannels - 1);
+  }
+  if (bench.failed()) return;
+
+  const double base = others_latency(baseline);
+  const double with_noise = others_latency(noisy);
+  const double with_held = others_latency(held);
+  std::printf("isolation: mean latency of channels 0-6 %.0f cycles beside ordinary frames, %.0f beside noise (%+.1f%%)\n",
+              base, with_noise, 100.0 * (with_noise / base - 1));
+  std::printf("isolation: mean latency of channels 0-6 %.0f cycles beside a free ring, %.0f beside a held-full ring "
+              "(%+.1f%%)\n",
+              base, with_held, 100.0 * (with_held / base - 1));
+  sim.check(with_noise < 1.10 * base, "noise on channel 7 raised the others' latency by %.1f%%",
+            100.0 * (with_noise / base - 1));
+  sim.check(with_held < 1.10 * base, "a held-full ring on channel 7 raised the others' latency by %.1f%%",
+            100.0 * (with_held / base - 1));
+}
+
+// Weights 1:1:2:2:4:4:8:8, every channel backlogged with the same frames; shares of coded blocks
+// and coded-scratch writes are printed over the time every channel still had frames queued
+void fairness_case(Context& t) {
+  Bench& bench = t.bench;
+  fj::Sim<Top>& sim = t.sim;
+  const unsigned weights[kChannels] = {1, 1, 2, 2, 4, 4, 8, 8};
+  const model::Frame& frame = bench.frame("zoneplate_256x160_gray10");
+  std::vector<std::deque<FrameJob>> lanes(kChannels);
+  int64_t blocks_per_frame = 0;
+  size_t total = 0;
+  for (unsigned c = 0; c < kChannels; ++c) {
+    model::EncoderConfig config = lossless_config(frame, 2, true);
+    config.set_frame(64, 64);
+    config.set_tile(64, 64);
+    // jobs of about a third of a mean block, so that dispatch and not admission sets the shares
+    config.at(FJ_CFG_SCHED) = weights[c] | (2u << FJ_CFG_SCHED_COMMON_CAP_SHIFT) | (2500u << FJ_CFG_SCHED_JOB_CAP_SHIFT);
+    // a queue in proportion to the weight, so that every channel stays backlogged in the window
+    for (unsigned k = 0; k < weights[c] + 1; ++k)
+      lanes[c].push_back(bench.prepare("zoneplate_256x160_gray10", config,
+                                       "ch" + std::to_string(c) + " w" + std::to_string(weights[c]), c));
+    blocks_per_frame = static_cast<int64_t>(lanes[c].front().expected.tiles.front().blocks.size());
+    total += lanes[c].size();
+  }
+
+  // the window ends when the first channel has no frame left to start
+  t.writes.clear();
+  std::vector<unsigned> done(kChannels, 0);
+  uint64_t window_beats[kChannels] = {};
+  bool window_open = true;
+  bench.on_good_frame(nullptr);
+  std::vector<std::deque<FrameJob>> pending = lanes;
+  size_t finished = 0;
+  const uint64_t limit = sim.cycle() + total * Bench::frame_cycle_limit(lanes[0].front());
+  while (!bench.failed() && finished < total) {
+    for (unsigned c = 0; c < kChannels; ++c) {
+      if (pending[c].empty() || bench.outstanding(c) >= kQueueDepth - 1) continue;
+      const uint32_t status = bench.read(channel_register(c, FJ_CH_STATUS));
+      if ((status & FJ_CH_STATUS_PENDING_MASK) != 0) continue;
+      bench.push(pending[c].front());
+      pending[c].pop_front();
+    }
+    bench.service_pending();
+    for (unsigned c = 0; c < kChannels; ++c) {
+      uint32_t tag = 0;
+      while (bench.service().has_entry(c) && bench.finish_next(c, 1, &tag)) {
+        ++finished;
+        if (window_open) ++done[c];
+      }
+      if (window_open && pending[c].empty() && bench.outstanding(c) == 0) {
+        window_open = false;
+        std::copy(std::begin(t.writes.coded_beats), std::end(t.writes.coded_beats), window_beats);
+      }
+    }
+    if (sim.cycle() > limit) {
+      bench.fail("fairness run still busy after %" PRIu64 " cycles", limit);
+      return;
+    }
+    sim.step(32);
+  }
+  if (bench.failed()) return;
+
+  uint64_t beats = 0;
+  unsigned frames = 0;
+  for (unsigned c = 0; c < kChannels; ++c) {
+    beats += window_beats[c];
+    frames += done[c];
+  }
+  std::printf("fairness: %u frames of %" PRId64 " blocks completed while every channel was backlogged\n", frames,
+              blocks_per_frame);
+  for (unsigned c = 0; c < kChannels; ++c) {
+    std::printf("fairness: channel %u weight %u: %u frames (%" PRId64 " coded blocks, %.1f%%), coded writes %.1f%%, "
+                "weight share %.1f%%\n",
+                c, weights[c], done[c], done[c] * blocks_per_frame, frames ? 100.0 * done[c] / frames : 0.0,
+                beats ? 100.0 * static_cast<double>(window_beats[c]) / static_cast<double>(beats) : 0.0,
+                100.0 * weights[c] / 30.0);
+  }
+  sim.check(frames > 0 && beats > 0, "fairness: nothing was coded while every channel was backlogged");
+}
+
+// Four equal-weight channels, five levels, 64x64 blocks, budgets at 10:1, two frames of at most
+// 176x144 each; input samples per cycle from the first push to the last completion
+void throughput_case(Context& t) {
+  Bench& bench = t.bench;
+  const char* const names[] = {"mandelbrot_176x144_gray12", "perlin_128x96_rgb8", "checker_128x96_yuv422_10",
+                               "sierpinski_352x288_gray10"};
+  const fj::lossy::Kind kinds[] = {fj::lossy::Kind::kGray, fj::lossy::Kind::kIct, fj::lossy::Kind::k422,
+                                   fj::lossy::Kind::kGray};
+  std::vector<std::deque<FrameJob>> lanes(kChannels);
+  int64_t samples = 0;
+  for (unsigned c = 0; c < 4; ++c) {
+    for (unsigned k = 0; k < 2; ++k) {
+      FrameJob job;
+      if (t.irreversible) {
+        fj::lossy::LossyCase lossy;
+        lossy.frame = names[c];
+        lossy.kind = kinds[c];
+        if (bench.frame(names[c]).geometry.xsiz > 176) {
+          lossy.width = 176;
+          lossy.height = 144;
+        }
+        job = lossy_job(t, lossy, c);
+      } else {
+        model::EncoderConfig config = lossless_config(bench.frame(names[c]), 5, false);
+        config.set_frame(std::min<unsigned>(176, config.at(FJ_CFG_FRAME_SIZE) & FJ_CFG_FRAME_SIZE_WIDTH_MASK),
+                         std::min<unsigned>(144, (config.at(FJ_CFG_FRAME_SIZE) & FJ_CFG_FRAME_SIZE_HEIGHT_MASK) >>
+                                                     FJ_CFG_FRAME_SIZE_HEIGHT_SHIFT));
+        config.set_tile(176, 144);
+        config.set_budget(fj::lossy::ratio_budget(config, 10));
+        job = bench.prepare(names[c], config, "ch" + std::to_string(c) + " 5/3 10:1 " + names[c], c);
+        job.decode = DecodeCheck::kDecodes;
+      }
+      samples += job.expected.samples;
+      lanes[c].push_back(job);
+    }
+  }
+  Traffic traffic;
+  run_channels(t, lanes, &traffic);
+  if (bench.failed()) return;
+  const uint64_t cycles = traffic.last_completion - traffic.first_push;
+  std::printf("throughput: four channels, %s, 5 levels, 64x64, 10:1: %" PRId64 " input samples in %" PRIu64
+              " cycles, %.3f samples per cycle\n",
+              t.irreversible ? "9/7" : "5/3", samples, cycles,
+              static_cast<double>(samples) / static_cast<double>(cycles));
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  fj::Sim<Top> sim("top_multi", argc, argv, 20000000);
+  Top& top = sim.top();
+  std::string folder = "dv/tests/cases/frames";
+  sim.plusarg("frames", folder);
+  uint64_t short_only = 0;
+  sim.plusarg("short", short_only);
+  uint64_t filter97 = 0;
+  sim.plusarg("irreversible", filter97);
+  uint64_t tile_parts = 1;
+  sim.plusarg("tile_parts", tile_parts);
+  uint64_t channels = 0xff;
+  sim.plusarg("channels", channels);
+
+  Rig rig(sim);
+  WriteWatch writes(top);
+  sim.add(writes);
+  sim.reset(10);
+
+  Bench bench(sim, rig.memory, rig.axil, folder);
+  Context context{sim, rig.memory, rig.axil, rig.watch, writes, bench, filter97 != 0, tile_parts != 0, channels};
+  bench.start();
+  set_all_rings(bench);
+
+  // +variant=n runs one row of the variant table alone on channel 0, and +depth=n queues n small
+  // frames on every channel, to cut down a failing case
+  uint64_t variant = 0;
+  uint64_t depth = 0;
+  const std::string test = sim.test();
+  if (sim.plusarg("depth", depth)) {
+    std::vector<std::deque<FrameJob>> lanes(kChannels);
+    for (unsigned c = 0; c < kChannels; ++c)
+      for (uint64_t k = 0; k < depth; ++k)
+        lanes[c].push_back(small_job(context, "checker_96x64_gray8", c, 2, false, 0, 48, 32));
+    Traffic traffic;
+    run_channels(context, lanes, &traffic);
+  } else if (sim.plusarg("variant", variant)) {
+    std::vector<std::deque<FrameJob>> lanes(kChannels);
+    lanes[0].push_back(variant_job(context, kVariants[variant % kChannels], 0));
+    Traffic traffic;
+    run_channels(context, lanes, &traffic);
+  } else if (short_only != 0 || test == "multi_short") {
+    short_case(context);
+  } else if (test == "multi_mixed") {
+    mixed_case(context);
+  } else if (test == "multi_drops") {
+    drop_case(context);
+  } else if (test == "multi_isolation") {
+    isolation_case(context);
+  } else if (test == "multi_fairness") {
+    fairness_case(context);
+  } else if (test == "multi_throughput") {
+    throughput_case(context);
+  } else {
+    sim.error("unknown test %s", test.c_str());
+  }
+
+  bench.report();
+  return sim.finish();
+}
