@@ -4,8 +4,9 @@
 // the highest-numbered pass not yet dropped gives its pages back, whether it
 // is still open or already terminated, one pass per cycle until a page is
 // free. The dropped passes are therefore always the job's last ones, and the
-// kept passes a prefix. At job end the kept passes are read back in pass
-// order.
+// kept passes a prefix. A coded job is sealed: its page lists are copied for
+// the drain, which reads the kept passes back in pass order and returns each
+// page once read, while the next job already writes its own passes.
 module fj_mq_buffer
   import fj_pkg::*;
   import fj_mq_pkg::*;
@@ -21,10 +22,12 @@ module fj_mq_buffer
     input  engine_entry_t [ NumEngines-1:0] engine_entry,
     output logic          [  MaxPasses-1:0] pass_done,
     output logic          [  MaxPasses-1:0] pass_kept,
-    output logic          [PassLengthW-1:0] pass_length [MaxPasses],
     output logic          [  JobBytesW-1:0] kept_bytes,
     output logic                            dropped_any,
     output logic                            busy,
+    input  logic                            seal,
+    output logic          [  MaxPasses-1:0] sealed_kept,
+    output logic          [PassLengthW-1:0] sealed_length[MaxPasses],
     input  logic                            drain_start,
     input  logic                            drain_credit,
     output logic                            read_valid,
@@ -60,6 +63,13 @@ module fj_mq_buffer
     end
   end
 
+  // Page lists of the sealed job, as the drain reads them
+  logic [PageIndexW-1:0] drain_head_q[MaxPasses];
+  logic [PassWordCountW-1:0] drain_words_q[MaxPasses];
+  logic [PassLengthW-1:0] drain_length_q[MaxPasses];
+  logic [MaxPasses-1:0] drain_kept_q;
+  logic [FreeCountW-1:0] drain_pages_q;
+
   // Read views of the pass state, padded to the pass index range
   localparam int unsigned PassSlots = 1 << PassW;
 
@@ -72,9 +82,13 @@ module fj_mq_buffer
   logic [PassLengthW-1:0] length_view[PassSlots];
   logic [PageIndexW-1:0] next_page_view[1 << PageIndexW];
 
+  logic [PassWordCountW-1:0] drain_words_view[PassSlots];
+  logic [PageIndexW-1:0] drain_head_view[PassSlots];
+  logic [PassLengthW-1:0] drain_length_view[PassSlots];
+
   assign dropped_view  = PassSlots'(dropped_q);
   assign done_view     = PassSlots'(done_q);
-  assign drain_ok_view = PassSlots'(pass_kept & in_job);
+  assign drain_ok_view = PassSlots'(drain_kept_q);
 
   for (genvar page = 0; page < (1 << PageIndexW); page++) begin : g_page_view
     if (page < BUFFER_PAGES) begin : g_page
@@ -86,15 +100,21 @@ module fj_mq_buffer
 
   for (genvar pass = 0; pass < PassSlots; pass++) begin : g_view
     if (pass < MaxPasses) begin : g_pass
-      assign words_view[pass]  = words_q[pass];
-      assign head_view[pass]   = head_q[pass];
-      assign tail_view[pass]   = tail_q[pass];
+      assign words_view[pass] = words_q[pass];
+      assign head_view[pass] = head_q[pass];
+      assign tail_view[pass] = tail_q[pass];
       assign length_view[pass] = length_q[pass];
+      assign drain_words_view[pass] = drain_words_q[pass];
+      assign drain_head_view[pass] = drain_head_q[pass];
+      assign drain_length_view[pass] = drain_length_q[pass];
     end else begin : g_pad
-      assign words_view[pass]  = '0;
-      assign head_view[pass]   = '0;
-      assign tail_view[pass]   = '0;
+      assign words_view[pass] = '0;
+      assign head_view[pass] = '0;
+      assign tail_view[pass] = '0;
       assign length_view[pass] = '0;
+      assign drain_words_view[pass] = '0;
+      assign drain_head_view[pass] = '0;
+      assign drain_length_view[pass] = '0;
     end
   end
 
@@ -110,6 +130,7 @@ module fj_mq_buffer
   logic entry_dropped;
   logic [PassWordCountW-1:0] entry_words;
   logic need_page;
+  logic page_wait;
   logic drop_now;
   logic write_now;
   logic step;
@@ -122,9 +143,15 @@ module fj_mq_buffer
   assign entry_dropped = dropped_view[entry_pass];
   assign entry_words = words_view[entry_pass];
   assign need_page = entry_words[PageWordW-1:0] == '0;
-  assign drop_now = entry_valid_q && !entry_dropped && need_page && free_count_q == '0;
-  assign write_now = entry_valid_q && !entry_dropped && !drop_now;
-  assign step = entry_valid_q && !drop_now;
+  // While the sealed job still holds pages, a job that finds no free page waits
+  // for the drain to return one instead of dropping a pass, so that the passes
+  // dropped never depend on the drain's progress.
+  assign page_wait = entry_valid_q && !entry_dropped && need_page && free_count_q == '0 &&
+      drain_pages_q != '0;
+  assign drop_now = entry_valid_q && !entry_dropped && need_page && free_count_q == '0 &&
+      drain_pages_q == '0;
+  assign write_now = entry_valid_q && !entry_dropped && !drop_now && !page_wait;
+  assign step = entry_valid_q && !drop_now && !page_wait;
   assign entry_finish = step && (entry_second_q || !entry_q.two_words);
   assign load = !entry_valid_q || entry_finish;
 
@@ -213,19 +240,22 @@ module fj_mq_buffer
   logic [PassW-1:0] drain_next_pass;
   logic [1:0] drain_tail;
 
+  logic drain_page_done;
+
   assign drain_kept = drain_ok_view[drain_pass_q];
-  assign drain_last_word = drain_word_q == words_view[drain_pass_q] - PassWordCountW'(1);
+  assign drain_last_word = drain_word_q == drain_words_view[drain_pass_q] - PassWordCountW'(1);
   assign drain_next_pass = drain_pass_q + PassW'(1);
-  assign drain_tail = length_view[drain_pass_q][1:0];
+  assign drain_tail = drain_length_view[drain_pass_q][1:0];
 
   always_comb begin
     for (int pass = 0; pass < MaxPasses; pass++) begin
-      later_kept[pass] = pass_kept[pass] && in_job[pass] && PassW'(pass) > drain_pass_q;
+      later_kept[pass] = drain_kept_q[pass] && PassW'(pass) > drain_pass_q;
     end
   end
 
   assign drain_read = drain_active_q && drain_kept && drain_credit && !write_now;
-  assign drain_end  = drain_read && drain_last_word && later_kept == '0;
+  assign drain_end = drain_read && drain_last_word && later_kept == '0;
+  assign drain_page_done = drain_read && (drain_last_word || drain_word_q[PageWordW-1:0] == '1);
 
   // Buffer RAM
   logic ram_enable;
@@ -254,14 +284,49 @@ module fj_mq_buffer
       .rdata(ram_read_data)
   );
 
-  // List and pass state
+  // Free list. Pages come back from a dropped pass, whose list becomes the
+  // free list because that is empty then, and from the drain once read. The
+  // drain never reads in a cycle with a write, so a page is never taken and
+  // returned at once.
   always_ff @(posedge clk) begin
-    if (!rst_n || job_start) begin
+    if (!rst_n) begin
       for (int page = 0; page < BUFFER_PAGES; page++) begin
         next_page_q[page] <= PageIndexW'(page + 1);
       end
       free_head_q  <= '0;
       free_count_q <= FreeCountW'(BUFFER_PAGES);
+    end else begin
+      if (write_now && need_page) begin
+        if (entry_words != '0) next_page_q[tail_view[entry_pass]] <= free_head_q;
+        free_head_q  <= next_page_view[free_head_q];
+        free_count_q <= free_count_q - FreeCountW'(1);
+      end
+      if (drop_now && victim_words != '0) begin
+        free_head_q  <= head_view[victim];
+        free_count_q <= victim_pages;
+      end
+      if (drain_page_done) begin
+        next_page_q[drain_page_q] <= free_head_q;
+        free_head_q <= drain_page_q;
+        free_count_q <= free_count_q + FreeCountW'(1);
+      end
+    end
+  end
+
+  // Pages still held by the sealed job
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drain_pages_q <= '0;
+    end else if (seal) begin
+      drain_pages_q <= FreeCountW'(BUFFER_PAGES) - free_count_q;
+    end else if (drain_page_done) begin
+      drain_pages_q <= drain_pages_q - FreeCountW'(1);
+    end
+  end
+
+  // Pass state of the job being coded
+  always_ff @(posedge clk) begin
+    if (!rst_n || job_start) begin
       for (int pass = 0; pass < MaxPasses; pass++) begin
         head_q[pass]   <= '0;
         tail_q[pass]   <= '0;
@@ -276,14 +341,8 @@ module fj_mq_buffer
       if (write_now) begin
         words_q[entry_pass] <= entry_words + PassWordCountW'(1);
         if (need_page) begin
-          if (entry_words == '0) begin
-            head_q[entry_pass] <= free_head_q;
-          end else begin
-            next_page_q[tail_view[entry_pass]] <= free_head_q;
-          end
+          if (entry_words == '0) head_q[entry_pass] <= free_head_q;
           tail_q[entry_pass] <= free_head_q;
-          free_head_q <= next_page_view[free_head_q];
-          free_count_q <= free_count_q - FreeCountW'(1);
         end
       end
       if (step && entry_final) begin
@@ -293,15 +352,35 @@ module fj_mq_buffer
           kept_bytes_q <= kept_bytes_q + JobBytesW'(entry_q.length);
         end
       end
-      // The free list is empty here, so the victim's list becomes it
       if (drop_now) begin
         dropped_q[victim] <= 1'b1;
         dropped_any_q <= 1'b1;
         if (done_view[victim]) kept_bytes_q <= kept_bytes_q - JobBytesW'(length_view[victim]);
-        if (victim_words != '0) begin
-          free_head_q  <= head_view[victim];
-          free_count_q <= victim_pages;
-        end
+      end
+    end
+  end
+
+  // Copy for the drain
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drain_kept_q <= '0;
+    end else if (seal) begin
+      drain_kept_q <= pass_kept & in_job;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int pass = 0; pass < MaxPasses; pass++) begin
+        drain_head_q[pass]   <= '0;
+        drain_words_q[pass]  <= '0;
+        drain_length_q[pass] <= '0;
+      end
+    end else if (seal) begin
+      for (int pass = 0; pass < MaxPasses; pass++) begin
+        drain_head_q[pass]   <= head_q[pass];
+        drain_words_q[pass]  <= words_q[pass];
+        drain_length_q[pass] <= length_q[pass];
       end
     end
   end
@@ -316,18 +395,18 @@ module fj_mq_buffer
     end else if (drain_start) begin
       drain_active_q <= 1'b1;
       drain_pass_q   <= '0;
-      drain_page_q   <= head_q[0];
+      drain_page_q   <= drain_head_q[0];
       drain_word_q   <= '0;
     end else if (drain_active_q) begin
       if (!drain_kept) begin
         drain_pass_q <= drain_next_pass;
-        drain_page_q <= head_view[drain_next_pass];
+        drain_page_q <= drain_head_view[drain_next_pass];
         drain_word_q <= '0;
-        if (drain_pass_q >= pass_count) drain_active_q <= 1'b0;
+        if (later_kept == '0) drain_active_q <= 1'b0;
       end else if (drain_read) begin
         if (drain_last_word) begin
           drain_pass_q <= drain_next_pass;
-          drain_page_q <= head_view[drain_next_pass];
+          drain_page_q <= drain_head_view[drain_next_pass];
           drain_word_q <= '0;
           if (drain_end) drain_active_q <= 1'b0;
         end else begin
@@ -359,16 +438,17 @@ module fj_mq_buffer
     end
   end
 
-  assign read_valid  = read_valid_q;
-  assign read_word   = ram_read_data;
-  assign read_bytes  = read_bytes_q;
-  assign read_last   = read_last_q;
+  assign read_valid    = read_valid_q;
+  assign read_word     = ram_read_data;
+  assign read_bytes    = read_bytes_q;
+  assign read_last     = read_last_q;
 
-  assign pass_done   = done_q;
-  assign pass_kept   = ~dropped_q;
-  assign pass_length = length_q;
-  assign kept_bytes  = kept_bytes_q;
-  assign dropped_any = dropped_any_q;
-  assign busy        = entry_valid_q;
+  assign pass_done     = done_q;
+  assign pass_kept     = ~dropped_q;
+  assign kept_bytes    = kept_bytes_q;
+  assign dropped_any   = dropped_any_q;
+  assign busy          = entry_valid_q;
+  assign sealed_kept   = drain_kept_q;
+  assign sealed_length = drain_length_q;
 
 endmodule

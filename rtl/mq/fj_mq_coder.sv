@@ -1,9 +1,10 @@
 // MQ coder of one block coder: eight engines, the paged coder buffer and the
-// drain. A job is taken when the coder is idle and a completion slot is free.
-// Once every pass is terminated and the statistics are in, the coder asks
-// for coded-area space, drains the kept passes and writes its record fields.
-// The job is reported done only after all its write responses are back,
-// while the coder may already code the next job.
+// drain. A job is taken when the engines are free and a completion slot is
+// free. Once every pass is terminated and the statistics are in, the job is
+// sealed: the state its drain needs moves to a second copy, and the engines
+// take the next job while the drain asks for coded-area space, writes the
+// kept passes and the record fields. The job is reported done only after all
+// its write responses are back.
 module fj_mq_coder
   import fj_pkg::*;
   import fj_mq_pkg::*;
@@ -38,17 +39,23 @@ module fj_mq_coder
     output channel_t                     event_channel
 );
 
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     CODER_IDLE,
     CODER_START,
-    CODER_CODE,
-    CODER_ALLOC,
-    CODER_ADDRESS,
-    CODER_DATA,
-    CODER_RECORD
+    CODER_CODE
   } coder_state_e;
 
+  typedef enum logic [2:0] {
+    DRAIN_IDLE,
+    DRAIN_ALLOC,
+    DRAIN_ADDRESS,
+    DRAIN_DATA,
+    DRAIN_HEADER,
+    DRAIN_RECORD
+  } drain_state_e;
+
   coder_state_e state_q;
+  drain_state_e drain_state_q;
   job_t job_q;
   logic [PassW-1:0] first_pass_q;
   logic [PassW-1:0] pass_count_q;
@@ -57,6 +64,17 @@ module fj_mq_coder
   logic job_start;
   logic job_take;
   logic tracker_free;
+  logic seal;
+
+  // Sealed job, as its drain and record need it
+  job_t drain_job_q;
+  logic [PassW-1:0] drain_first_pass_q;
+  logic [PassW-1:0] drain_pass_count_q;
+  logic [JobBytesW-1:0] drain_bytes_q;
+  logic drain_overflow_q;
+  pass_stat_t drain_stat_q[MaxPasses];
+  logic [MaxPasses-1:0] drain_kept;
+  logic [PassLengthW-1:0] drain_length[MaxPasses];
 
   // Passes of the offered job
   job_t offered;
@@ -153,7 +171,6 @@ module fj_mq_coder
   assign sym.sym_ready = lane_ready;
 
   // Coder buffer
-  logic [PassLengthW-1:0] pass_length[MaxPasses];
   logic [JobBytesW-1:0] kept_bytes;
   logic dropped_any;
   logic buffer_busy;
@@ -167,25 +184,27 @@ module fj_mq_coder
   fj_mq_buffer #(
       .BUFFER_PAGES(BUFFER_PAGES)
   ) u_buffer (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .job_start   (job_start),
-      .pass_count  (pass_count_q),
-      .engine_valid(engine_valid),
-      .engine_ready(engine_ready),
-      .engine_entry(engine_entry),
-      .pass_done   (pass_done),
-      .pass_kept   (pass_kept),
-      .pass_length (pass_length),
-      .kept_bytes  (kept_bytes),
-      .dropped_any (dropped_any),
-      .busy        (buffer_busy),
-      .drain_start (data_start),
-      .drain_credit(drain_credit),
-      .read_valid  (read_valid),
-      .read_word   (read_word),
-      .read_bytes  (read_bytes),
-      .read_last   (read_last)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .job_start    (job_start),
+      .pass_count   (pass_count_q),
+      .engine_valid (engine_valid),
+      .engine_ready (engine_ready),
+      .engine_entry (engine_entry),
+      .pass_done    (pass_done),
+      .pass_kept    (pass_kept),
+      .kept_bytes   (kept_bytes),
+      .dropped_any  (dropped_any),
+      .busy         (buffer_busy),
+      .seal         (seal),
+      .sealed_kept  (drain_kept),
+      .sealed_length(drain_length),
+      .drain_start  (data_start),
+      .drain_credit (drain_credit),
+      .read_valid   (read_valid),
+      .read_word    (read_word),
+      .read_bytes   (read_bytes),
+      .read_last    (read_last)
   );
 
   // Pass statistics
@@ -216,7 +235,7 @@ module fj_mq_coder
     end
   end
 
-  // Drain
+  // Seal and drain
   logic record_start;
   logic data_done;
   logic record_done;
@@ -229,21 +248,44 @@ module fj_mq_coder
   assign pass_over = pass_done | ~in_job | (~pass_kept & lane_finished);
   assign job_coded = state_q == CODER_CODE && stats_done_q && pass_over == '1 &&
       engine_idle == '1 && !buffer_busy;
-  assign data_start = state_q == CODER_ADDRESS && alloc_rsp_valid;
-  assign record_start = (job_coded && kept_bytes == '0) || (state_q == CODER_DATA && data_done);
+  assign seal = job_coded && drain_state_q == DRAIN_IDLE;
+  assign data_start = drain_state_q == DRAIN_ADDRESS && alloc_rsp_valid;
+  assign record_start = drain_state_q == DRAIN_HEADER || (drain_state_q == DRAIN_DATA && data_done);
+
+  // The scalars of the copy are reset, because the drain's control reads them
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drain_first_pass_q <= '0;
+      drain_pass_count_q <= '0;
+      drain_bytes_q <= '0;
+      drain_overflow_q <= 1'b0;
+    end else if (seal) begin
+      drain_first_pass_q <= first_pass_q;
+      drain_pass_count_q <= pass_count_q;
+      drain_bytes_q <= kept_bytes;
+      drain_overflow_q <= dropped_any;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (seal) begin
+      drain_job_q  <= job_q;
+      drain_stat_q <= pass_stat_q;
+    end
+  end
 
   fj_mq_drain u_drain (
       .clk         (clk),
       .rst_n       (rst_n),
-      .job         (job_q),
-      .first_pass  (first_pass_q),
-      .pass_count  (pass_count_q),
-      .pass_kept   (pass_kept),
-      .pass_length (pass_length),
-      .pass_stat   (pass_stat_q),
-      .overflow    (dropped_any),
+      .job         (drain_job_q),
+      .first_pass  (drain_first_pass_q),
+      .pass_count  (drain_pass_count_q),
+      .pass_kept   (drain_kept),
+      .pass_length (drain_length),
+      .pass_stat   (drain_stat_q),
+      .overflow    (drain_overflow_q),
       .coded_addr  (coded_addr_q),
-      .kept_bytes  (kept_bytes),
+      .kept_bytes  (drain_bytes_q),
       .data_start  (data_start),
       .record_start(record_start),
       .data_done   (data_done),
@@ -268,7 +310,6 @@ module fj_mq_coder
       state_q <= CODER_IDLE;
       pass_count_q <= '0;
       first_pass_q <= '0;
-      coded_addr_q <= '0;
     end else begin
       unique case (state_q)
         CODER_IDLE: begin
@@ -279,22 +320,37 @@ module fj_mq_coder
           end
         end
         CODER_START: state_q <= CODER_CODE;
-        CODER_CODE: begin
-          if (job_coded) begin
-            coded_addr_q <= '0;
-            state_q <= (kept_bytes == '0) ? CODER_RECORD : CODER_ALLOC;
-          end
-        end
-        CODER_ALLOC: if (alloc_req_ready) state_q <= CODER_ADDRESS;
-        CODER_ADDRESS: begin
-          if (alloc_rsp_valid) begin
-            coded_addr_q <= alloc_rsp_addr;
-            state_q <= CODER_DATA;
-          end
-        end
-        CODER_DATA: if (data_done) state_q <= CODER_RECORD;
-        CODER_RECORD: if (record_done) state_q <= CODER_IDLE;
+        CODER_CODE: if (seal) state_q <= CODER_IDLE;
         default: state_q <= CODER_IDLE;
+      endcase
+    end
+  end
+
+  // Drain sequence. The record comes last, so the record of a block's last job
+  // is complete once every job's write responses are back.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drain_state_q <= DRAIN_IDLE;
+      coded_addr_q  <= '0;
+    end else begin
+      unique case (drain_state_q)
+        DRAIN_IDLE: begin
+          if (seal) begin
+            coded_addr_q  <= '0;
+            drain_state_q <= (kept_bytes == '0) ? DRAIN_HEADER : DRAIN_ALLOC;
+          end
+        end
+        DRAIN_ALLOC: if (alloc_req_ready) drain_state_q <= DRAIN_ADDRESS;
+        DRAIN_ADDRESS: begin
+          if (alloc_rsp_valid) begin
+            coded_addr_q  <= alloc_rsp_addr;
+            drain_state_q <= DRAIN_DATA;
+          end
+        end
+        DRAIN_DATA: if (data_done) drain_state_q <= DRAIN_RECORD;
+        DRAIN_HEADER: drain_state_q <= DRAIN_RECORD;
+        DRAIN_RECORD: if (record_done) drain_state_q <= DRAIN_IDLE;
+        default: drain_state_q <= DRAIN_IDLE;
       endcase
     end
   end
@@ -303,10 +359,10 @@ module fj_mq_coder
     if (job_take) job_q <= offered;
   end
 
-  assign alloc_req_valid = state_q == CODER_ALLOC;
-  assign alloc_req_channel = job_q.channel;
-  assign alloc_req_tile = job_q.tile_index;
-  assign alloc_req_bytes = kept_bytes;
+  assign alloc_req_valid = drain_state_q == DRAIN_ALLOC;
+  assign alloc_req_channel = drain_job_q.channel;
+  assign alloc_req_tile = drain_job_q.tile_index;
+  assign alloc_req_bytes = drain_bytes_q;
 
   // Overflow warning, once per job
   logic event_pending_q;
@@ -314,7 +370,7 @@ module fj_mq_coder
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       event_pending_q <= 1'b0;
-    end else if (job_coded && dropped_any) begin
+    end else if (seal && dropped_any) begin
       event_pending_q <= 1'b1;
     end else if (event_ready) begin
       event_pending_q <= 1'b0;
@@ -322,7 +378,7 @@ module fj_mq_coder
   end
 
   assign event_valid   = event_pending_q;
-  assign event_channel = job_q.channel;
+  assign event_channel = drain_job_q.channel;
 
   // Completion tracking. Responses come back in order, so they belong to the
   // older job until its count is complete.
@@ -333,6 +389,7 @@ module fj_mq_coder
   logic [JobBurstW-1:0] track_returned_q[2];
   job_t track_job_q[2];
   logic track_current_q;
+  logic track_drain_q;
   logic track_older_q;
   logic track_new;
   logic track_target;
@@ -358,6 +415,7 @@ module fj_mq_coder
       track_issued_q <= '{default: '0};
       track_returned_q <= '{default: '0};
       track_current_q <= 1'b0;
+      track_drain_q <= 1'b0;
       track_older_q <= 1'b0;
     end else begin
       if (job_take) begin
@@ -368,10 +426,11 @@ module fj_mq_coder
         track_returned_q[track_new] <= '0;
         track_current_q <= track_new;
       end
+      if (seal) track_drain_q <= track_current_q;
       if (burst_issued) begin
-        track_issued_q[track_current_q] <= track_issued_q[track_current_q] + JobBurstW'(1);
+        track_issued_q[track_drain_q] <= track_issued_q[track_drain_q] + JobBurstW'(1);
       end
-      if (state_q == CODER_RECORD && record_done) track_sealed_q[track_current_q] <= 1'b1;
+      if (drain_state_q == DRAIN_RECORD && record_done) track_sealed_q[track_drain_q] <= 1'b1;
       if (resp_valid) begin
         track_returned_q[track_target] <= track_returned_q[track_target] + JobBurstW'(1);
         if (resp_error) track_error_q[track_target] <= 1'b1;

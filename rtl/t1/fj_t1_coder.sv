@@ -1,10 +1,12 @@
-// One block coder's context formation. It takes one job at a time, reads the
-// job's slot one stripe column at a time and forms the contexts of every
-// plane of the job for one coefficient per cycle: the significance
-// propagation of a column is formed one column ahead, and each coefficient
-// then yields the decisions of all its passes at once. The decisions go to
-// one FIFO per lane, and the whole scan stalls while any lane of the job is
-// too full to take a coefficient's worth of symbols.
+// One block coder's context formation. It reads a job's slot one stripe
+// column at a time and forms the contexts of every plane of the job for one
+// coefficient per cycle: the significance propagation of a column is formed
+// one column ahead, and each coefficient then yields the decisions of all its
+// passes at once. The decisions go to one FIFO per lane, and the scan stalls
+// while a lane that takes decisions is too full for a coefficient's worth.
+// Two job banks let the next job be taken, prepared and fetched while the
+// current one scans, so jobs follow each other through the scan without a
+// restart.
 module fj_t1_coder
   import fj_pkg::*;
   import fj_t1_pkg::*;
@@ -17,32 +19,39 @@ module fj_t1_coder
     fj_sym_if.t1        sym
 );
 
-  typedef enum logic [1:0] {
-    CODER_IDLE,
-    CODER_PREPARE,
-    CODER_SCAN,
-    CODER_FINISH
-  } coder_state_e;
+  // Job banks. Jobs go into the banks in turn and leave them in the same
+  // order, once scanned, handed to the MQ coder and their lanes emptied.
+  logic           [    NumBanks-1:0]                    loaded_q;
+  logic           [    NumBanks-1:0]                    prepared_q;
+  logic           [    NumBanks-1:0]                    fetched_q;
+  logic           [    NumBanks-1:0]                    handed_q;
+  logic           [    NumBanks-1:0]                    scanned_q;
+  job_t                                                 bank_job_q      [NumBanks];
+  logic                                                 load_bank_q;
+  logic                                                 prepare_q;
+  logic                                                 prepare_bank_q;
+  logic                                                 fetch_bank_q;
+  logic                                                 handoff_bank_q;
+  logic                                                 oldest_q;
+  // Read by the testbench monitors only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                                 scanning;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  coder_state_e state;
-  job_t         job_q;
-  logic         start;
-  logic         wrap;
-  logic         scanning;
-
-  assign scanning = state == CODER_SCAN;
-
-  // Job parameters
-  logic                                                 has_top;
-  logic           [       PassW-1:0]                    pass_count;
-  logic           [       PassW-1:0]                    first_index;
-  logic           [   MaxPlanes-1:0]                    spp_ok;
-  logic           [   MaxPlanes-1:0]                    cleanup_ok;
-  logic           [StripeCountW-1:0]                    stripes;
-  logic           [      ShiftW-1:0]                    shift;
-  logic           [        MagW-1:0]                    mask_top;
-  logic           [        MagW-1:0]                    mask_next;
-  logic           [   MaxPasses-1:0]                    lane_active;
+  // Job parameters of each bank
+  logic                                                 has_top_q       [NumBanks];
+  logic           [       PassW-1:0]                    pass_count_q    [NumBanks];
+  logic           [       PassW-1:0]                    first_index_q   [NumBanks];
+  logic           [   MaxPlanes-1:0]                    spp_ok_q        [NumBanks];
+  logic           [   MaxPlanes-1:0]                    cleanup_ok_q    [NumBanks];
+  logic           [StripeCountW-1:0]                    stripes_q       [NumBanks];
+  logic           [      ShiftW-1:0]                    shift_q         [NumBanks];
+  logic           [        MagW-1:0]                    mask_top_q      [NumBanks];
+  logic           [        MagW-1:0]                    mask_next_q     [NumBanks];
+  logic           [   MaxPasses-1:0]                    lane_active_q   [NumBanks];
+  logic           [       SlotW-1:0]                    bank_slot       [NumBanks];
+  logic           [   BlockDimW-1:0]                    bank_width      [NumBanks];
+  logic           [   BlockDimW-1:0]                    bank_height     [NumBanks];
 
   // Datapath
   logic                                                 column_valid;
@@ -53,28 +62,36 @@ module fj_t1_coder
   group_t         [   MaxPasses-1:0]                    lane_group;
   logic signed    [NumPassSlots-1:0][ContributionW-1:0] contribution;
   logic                                                 final_q;
+  logic                                                 out_bank;
+  logic                                                 job_end;
 
   // Lanes
   logic           [   MaxPasses-1:0]                    lane_room;
-  logic           [   MaxPasses-1:0]                    lane_closing;
+  logic           [   MaxPasses-1:0]                    lane_close_room;
   logic           [   MaxPasses-1:0]                    lane_valid;
   logic           [   MaxPasses-1:0]                    lane_last;
   logic           [   MaxPasses-1:0]                    lane_none;
   symbol_t        [   MaxPasses-1:0]                    lane_symbol;
   logic           [   MaxPasses-1:0]                    lane_ready;
-  logic                                                 stats_busy;
+  logic           [   MaxPasses-1:0]                    lane_writes;
+  logic           [   MaxPasses-1:0]                    lane_close;
+  logic           [    NumBanks-1:0]                    stats_busy;
 
   // Port copies
   logic                                                 job_valid;
   logic                                                 job_ready;
+  logic                                                 job_take;
   logic                                                 handoff_valid;
   logic                                                 handoff_ready;
+  logic                                                 handoff_taken;
+  logic                                                 fetch_idle;
+  logic                                                 fetch_start;
   logic                                                 stat_valid;
   logic                                                 stat_ready;
   logic                                                 stat_last;
   pass_stat_t                                           stat;
 
-  // Job intake and handoff to the MQ coders. The ready is low in reset.
+  // Job intake. The ready is low in reset.
   logic                                                 alive;
 
   always_ff @(posedge clk) begin
@@ -83,106 +100,150 @@ module fj_t1_coder
   end
 
   assign job_valid = job.valid;
-  assign job_ready = alive && state == CODER_IDLE;
+  assign job_ready = alive && !loaded_q[load_bank_q];
   assign job.ready = job_ready;
-  assign handoff_ready = sym.job_ready;
-  assign sym.job_valid = handoff_valid;
+  assign job_take  = job_valid && job_ready;
+  assign scanning  = loaded_q != '0;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      state <= CODER_IDLE;
-      start <= 1'b0;
-      wrap <= 1'b0;
-      handoff_valid <= 1'b0;
-    end else begin
-      start <= 1'b0;
-      wrap  <= 1'b0;
-      if (handoff_valid && handoff_ready) handoff_valid <= 1'b0;
-      unique case (state)
-        CODER_IDLE: begin
-          if (job_valid && job_ready) begin
-            state <= CODER_PREPARE;
-            handoff_valid <= 1'b1;
-          end
-        end
-        CODER_PREPARE: begin
-          state <= CODER_SCAN;
-          start <= 1'b1;
-        end
-        CODER_SCAN: begin
-          if (scan_enable && final_q) begin
-            state <= CODER_FINISH;
-            wrap  <= 1'b1;
-          end
-        end
-        CODER_FINISH: begin
-          if (!wrap && lane_closing == '0 && !handoff_valid) state <= CODER_IDLE;
-        end
-        default: state <= CODER_IDLE;
-      endcase
-    end
+    if (job_take) bank_job_q[load_bank_q] <= job.data;
   end
 
-  always_ff @(posedge clk) begin
-    if (job_valid && job_ready) job_q <= job.data;
+  for (genvar b = 0; b < NumBanks; b++) begin : g_bank_view
+    assign bank_slot[b]   = bank_job_q[b].slot;
+    assign bank_width[b]  = bank_job_q[b].width;
+    assign bank_height[b] = bank_job_q[b].height;
   end
 
-  assign sym.job = job_q;
+  // Parameters derived once per job, in the cycle after it is taken
+  logic [PlaneW-1:0] prepared_top_plane;
+  logic [PlaneW-1:0] prepared_planes;
+  logic [PlaneW-1:0] prepared_count;
+  logic              prepared_top;
+  logic [ PassW-1:0] prepared_three;
+  logic [ PassW-1:0] prepared_passes;
 
-  // Parameters derived once per job
+  assign prepared_top_plane = bank_job_q[prepare_bank_q].top_plane;
+  assign prepared_planes = bank_job_q[prepare_bank_q].num_planes;
+  assign prepared_count = bank_job_q[prepare_bank_q].plane_count;
+  assign prepared_top = prepared_top_plane == prepared_planes - 1'b1;
+  assign prepared_three = {prepared_count, 1'b0} + {1'b0, prepared_count};
+  assign prepared_passes = prepared_top ? prepared_three - PassW'(2) : prepared_three;
+
   always_ff @(posedge clk) begin
-    if (state == CODER_PREPARE) begin
-      logic                 top;
-      logic [    PassW-1:0] three_planes;
+    if (prepare_q) begin
       logic [MaxPlanes-1:0] in_job;
-      top = job_q.top_plane == job_q.num_planes - 1'b1;
-      three_planes = {job_q.plane_count, 1'b0} + {1'b0, job_q.plane_count};
-      in_job = ~({MaxPlanes{1'b1}} >> job_q.plane_count);
-      has_top <= top;
-      pass_count <= top ? three_planes - PassW'(2) : three_planes;
-      first_index <= top ? '0 :
-          PassW'(1) + PassW'(3) * PassW'(job_q.num_planes - job_q.top_plane - PlaneW'(2));
-      spp_ok <= in_job & ~{top, {(MaxPlanes - 1) {1'b0}}};
-      cleanup_ok <= in_job;
-      stripes <= (job_q.plane_count == '0) ? '0 : StripeCountW'((job_q.height + BlockDimW'(3)) >> 2);
-      shift <= ShiftW'(MaxPlanes - 1) - job_q.top_plane[ShiftW-1:0];
-      mask_top <= {MagW{1'b1}} << (job_q.top_plane + PlaneW'(1));
-      mask_next <= {MagW{1'b1}} << (job_q.top_plane + PlaneW'(2));
+      in_job = ~({MaxPlanes{1'b1}} >> prepared_count);
+      has_top_q[prepare_bank_q] <= prepared_top;
+      pass_count_q[prepare_bank_q] <= prepared_passes;
+      first_index_q[prepare_bank_q] <= prepared_top ? '0 :
+          PassW'(1) + PassW'(3) * PassW'(prepared_planes - prepared_top_plane - PlaneW'(2));
+      spp_ok_q[prepare_bank_q] <= in_job & ~{prepared_top, {(MaxPlanes - 1) {1'b0}}};
+      cleanup_ok_q[prepare_bank_q] <= in_job;
+      stripes_q[prepare_bank_q] <= (prepared_count == '0) ? '0 :
+          StripeCountW'((bank_job_q[prepare_bank_q].height + BlockDimW'(3)) >> 2);
+      shift_q[prepare_bank_q] <= ShiftW'(MaxPlanes - 1) - prepared_top_plane[ShiftW-1:0];
+      mask_top_q[prepare_bank_q] <= {MagW{1'b1}} << (prepared_top_plane + PlaneW'(1));
+      mask_next_q[prepare_bank_q] <= {MagW{1'b1}} << (prepared_top_plane + PlaneW'(2));
       for (int i = 0; i < MaxPasses; i++) begin
-        lane_active[i] <= PassW'(i) < (top ? three_planes - PassW'(2) : three_planes);
+        lane_active_q[prepare_bank_q][i] <= PassW'(i) < prepared_passes;
       end
     end
   end
+
+  // Bank sequence
+  logic                 free_bank;
+  logic [MaxPasses-1:0] lane_pending_q[NumBanks];
+
+  assign fetch_start = fetch_idle && loaded_q[fetch_bank_q] && prepared_q[fetch_bank_q] &&
+      !fetched_q[fetch_bank_q];
+  assign handoff_valid = loaded_q[handoff_bank_q] && !handed_q[handoff_bank_q];
+  assign handoff_ready = sym.job_ready;
+  assign handoff_taken = handoff_valid && handoff_ready;
+  assign free_bank = loaded_q[oldest_q] && scanned_q[oldest_q] && handed_q[oldest_q] &&
+      lane_pending_q[oldest_q] == '0 && !stats_busy[oldest_q];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      loaded_q <= '0;
+      prepared_q <= '0;
+      fetched_q <= '0;
+      handed_q <= '0;
+      scanned_q <= '0;
+      load_bank_q <= 1'b0;
+      prepare_q <= 1'b0;
+      prepare_bank_q <= 1'b0;
+      fetch_bank_q <= 1'b0;
+      handoff_bank_q <= 1'b0;
+      oldest_q <= 1'b0;
+    end else begin
+      prepare_q <= job_take;
+      if (job_take) begin
+        loaded_q[load_bank_q] <= 1'b1;
+        prepare_bank_q <= load_bank_q;
+        load_bank_q <= !load_bank_q;
+      end
+      if (prepare_q) prepared_q[prepare_bank_q] <= 1'b1;
+      if (fetch_start) begin
+        fetched_q[fetch_bank_q] <= 1'b1;
+        fetch_bank_q <= !fetch_bank_q;
+      end
+      if (handoff_taken) begin
+        handed_q[handoff_bank_q] <= 1'b1;
+        handoff_bank_q <= !handoff_bank_q;
+      end
+      if (job_end) scanned_q[out_bank] <= 1'b1;
+      if (free_bank) begin
+        loaded_q[oldest_q] <= 1'b0;
+        prepared_q[oldest_q] <= 1'b0;
+        fetched_q[oldest_q] <= 1'b0;
+        handed_q[oldest_q] <= 1'b0;
+        scanned_q[oldest_q] <= 1'b0;
+        oldest_q <= !oldest_q;
+      end
+    end
+  end
+
+  assign sym.job_valid = handoff_valid;
+  assign sym.job = bank_job_q[handoff_bank_q];
 
   // Slot reads and column assembly
   fj_t1_fetch u_fetch (
       .clk         (clk),
       .rst_n       (rst_n),
-      .start       (start),
-      .slot_id     (job_q.slot),
-      .width       (job_q.width),
-      .height      (job_q.height),
-      .stripes     (stripes),
-      .shift       (shift),
-      .mask_top    (mask_top),
-      .mask_next   (mask_next),
+      .start       (fetch_start),
+      .start_bank  (fetch_bank_q),
+      .slot_id     (bank_slot),
+      .width       (bank_width),
+      .height      (bank_height),
+      .stripes     (stripes_q),
+      .shift       (shift_q),
+      .mask_top    (mask_top_q),
+      .mask_next   (mask_next_q),
+      .idle        (fetch_idle),
       .slot        (slot),
       .column_valid(column_valid),
       .column      (column),
       .column_pop  (column_pop)
   );
 
-  // Scan stall: every lane of the job must take a whole coefficient, and the
-  // job's end waits until the previous job's statistics have gone out
-  assign scan_enable = (lane_active & ~lane_room) == '0 && !(final_q && stats_busy);
+  // Scan stall: every lane that takes decisions must have room for a whole
+  // coefficient, and a lane that closes a pass with no decision must have room
+  // for its none entry
+  always_comb begin
+    for (int i = 0; i < MaxPasses; i++) lane_writes[i] = lane_group[i].count != '0;
+  end
+
+  assign lane_close = final_q ? lane_active_q[out_bank] : '0;
+  assign scan_enable = (lane_writes & ~lane_room) == '0 && (lane_close & ~lane_close_room) == '0;
+  assign job_end = scan_enable && final_q;
 
   fj_t1_scan u_scan (
       .clk         (clk),
       .rst_n       (rst_n),
-      .start       (start),
       .advance     (scan_enable),
-      .spp_ok      (spp_ok),
-      .cleanup_ok  (cleanup_ok),
+      .spp_ok      (spp_ok_q),
+      .cleanup_ok  (cleanup_ok_q),
       .column_valid(column_valid),
       .column      (column),
       .column_pop  (column_pop),
@@ -193,14 +254,15 @@ module fj_t1_coder
       .clk           (clk),
       .rst_n         (rst_n),
       .advance       (scan_enable),
-      .band          (job_q.band),
-      .has_top       (has_top),
-      .spp_ok        (spp_ok),
-      .cleanup_ok    (cleanup_ok),
+      .band          (bank_job_q[view_q.bank].band),
+      .has_top       (has_top_q[view_q.bank]),
+      .spp_ok        (spp_ok_q[view_q.bank]),
+      .cleanup_ok    (cleanup_ok_q[view_q.bank]),
       .view          (view_q),
       .lane_group_q  (lane_group),
       .contribution_q(contribution),
-      .final_q       (final_q)
+      .final_q       (final_q),
+      .bank_q        (out_bank)
   );
 
   // Lane FIFOs: lanes 3k + 1 carry propagation or refinement passes, the others may carry cleanups
@@ -210,12 +272,11 @@ module fj_t1_coder
     ) u_lane (
         .clk       (clk),
         .rst_n     (rst_n),
-        .start     (start),
-        .push      (scan_enable && scanning),
+        .push      (scan_enable),
         .group     (lane_group[i]),
-        .close     (wrap && lane_active[i]),
+        .close     (job_end && lane_close[i]),
         .room      (lane_room[i]),
-        .closing   (lane_closing[i]),
+        .close_room(lane_close_room[i]),
         .out_valid (lane_valid[i]),
         .out_ready (lane_ready[i]),
         .out_symbol(lane_symbol[i]),
@@ -224,36 +285,36 @@ module fj_t1_coder
     );
   end
 
-  // A lane opens when the MQ coder takes the job and closes behind the pass's
-  // last symbol. The next job's scan may already fill the FIFOs behind that
-  // symbol, and the MQ coder would code it into the pass it still holds.
-  logic                 handed_off;
-  logic                 handoff_taken;
-  logic                 job_top;
-  logic [    PassW-1:0] job_three;
-  logic [    PassW-1:0] job_passes;
-  logic [MaxPasses-1:0] lane_open_q;
+  // A lane may hold the end of one job's pass and the start of the next job's
+  // pass behind it. Its head belongs to the older bank until that bank's pass
+  // has left, and is offered only once the MQ coder holds the head's job.
+  logic [MaxPasses-1:0] head_bank;
+  logic [MaxPasses-1:0] lane_open;
 
-  assign handed_off = !handoff_valid;
-  assign handoff_taken = handoff_valid && handoff_ready;
-  assign job_top = job_q.top_plane == job_q.num_planes - 1'b1;
-  assign job_three = {job_q.plane_count, 1'b0} + {1'b0, job_q.plane_count};
-  assign job_passes = (job_q.plane_count == '0) ? '0 :
-      job_three - (job_top ? PassW'(2) : PassW'(0));
+  always_comb begin
+    for (int i = 0; i < MaxPasses; i++) begin
+      head_bank[i] = lane_pending_q[oldest_q][i] ? oldest_q : !oldest_q;
+      lane_open[i] = lane_pending_q[head_bank[i]][i] && handed_q[head_bank[i]];
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      lane_open_q <= '0;
+      lane_pending_q <= '{default: '0};
     end else begin
       for (int i = 0; i < MaxPasses; i++) begin
-        if (handoff_taken) lane_open_q[i] <= PassW'(i) < job_passes;
-        else if (lane_valid[i] && lane_ready[i] && lane_last[i]) lane_open_q[i] <= 1'b0;
+        if (lane_valid[i] && lane_ready[i] && lane_last[i]) lane_pending_q[head_bank[i]][i] <= 1'b0;
+      end
+      if (prepare_q) begin
+        for (int i = 0; i < MaxPasses; i++) begin
+          lane_pending_q[prepare_bank_q][i] <= PassW'(i) < prepared_passes;
+        end
       end
     end
   end
 
-  assign lane_ready = sym.sym_ready & lane_open_q;
-  assign sym.sym_valid = lane_valid & lane_open_q;
+  assign lane_ready = sym.sym_ready & lane_open;
+  assign sym.sym_valid = lane_valid & lane_open;
   assign sym.sym = lane_symbol;
   assign sym.sym_last = lane_last;
   assign sym.sym_none = lane_none;
@@ -262,14 +323,15 @@ module fj_t1_coder
   fj_t1_stats u_stats (
       .clk         (clk),
       .rst_n       (rst_n),
-      .start       (start),
-      .accumulate  (scan_enable && scanning),
+      .accumulate  (scan_enable),
       .contribution(contribution),
-      .begin_stats (wrap),
-      .has_top     (has_top),
-      .top_plane   (job_q.top_plane),
-      .first_index (first_index),
-      .pass_count  (pass_count),
+      .begin_stats (job_end),
+      .begin_bank  (out_bank),
+      .has_top     (has_top_q[out_bank]),
+      .top_plane   (bank_job_q[out_bank].top_plane),
+      .first_index (first_index_q[out_bank]),
+      .pass_count  (pass_count_q[out_bank]),
+      .handed      (handed_q),
       .stat_valid  (stat_valid),
       .stat        (stat),
       .stat_last   (stat_last),
@@ -277,18 +339,8 @@ module fj_t1_coder
       .busy        (stats_busy)
   );
 
-  // Statistics go out once the MQ coder holds their job. The next job's
-  // handoff comes only after that, so any handoff after the scan end is theirs.
-  logic stats_job_taken;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) stats_job_taken <= 1'b0;
-    else if (wrap) stats_job_taken <= handed_off || handoff_taken;
-    else if (handoff_taken) stats_job_taken <= 1'b1;
-  end
-
-  assign stat_ready = sym.stat_ready && stats_job_taken;
-  assign sym.stat_valid = stat_valid && stats_job_taken;
+  assign stat_ready = sym.stat_ready;
+  assign sym.stat_valid = stat_valid;
   assign sym.stat = stat;
   assign sym.stat_last = stat_last;
 

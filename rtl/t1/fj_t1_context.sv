@@ -17,7 +17,8 @@ module fj_t1_context
 
     output group_t [MaxPasses-1:0] lane_group_q,
     output logic signed [NumPassSlots-1:0][ContributionW-1:0] contribution_q,
-    output logic final_q
+    output logic final_q,
+    output logic bank_q
 );
 
   group_t [NumPassSlots-1:0] pass_group;
@@ -55,10 +56,12 @@ module fj_t1_context
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       final_q <= 1'b0;
+      bank_q <= 1'b0;
       lane_count_q <= '0;
       contribution_q <= '0;
     end else if (advance) begin
       final_q <= view.final_token;
+      bank_q  <= view.bank;
       for (int i = 0; i < MaxPasses; i++) begin
         lane_count_q[i] <= has_top ? pass_group[i+2].count : pass_group[i].count;
       end

@@ -1,8 +1,11 @@
-// Slot reader of one coder. A sequencer walks the job's block stripe by
-// stripe and column by column, with one read per pair of rows, and puts a pad
-// column ahead of the first stripe and after every stripe so that the scan
-// sees an empty column beyond each edge. Reads are issued only against free
-// places in the column FIFO, because the slot port has no backpressure.
+// Slot reader of one coder. A sequencer walks a job's block stripe by stripe
+// and column by column, with one read per pair of rows, and puts a pad column
+// ahead of the first stripe and after every stripe so that the scan sees an
+// empty column beyond each edge. Each job sits in one of two banks, and every
+// read carries its bank, so the next job's first columns can be read while the
+// scan is still on the last stripes of the current one. Reads are issued only
+// against free places in the column FIFO, because the slot port has no
+// backpressure.
 module fj_t1_fetch
   import fj_pkg::*;
   import fj_t1_pkg::*;
@@ -10,15 +13,17 @@ module fj_t1_fetch
     input logic clk,
     input logic rst_n,
 
-    // Job, held from start to the final pad
-    input logic                    start,
-    input logic [       SlotW-1:0] slot_id,
-    input logic [   BlockDimW-1:0] width,
-    input logic [   BlockDimW-1:0] height,
-    input logic [StripeCountW-1:0] stripes,
-    input logic [      ShiftW-1:0] shift,
-    input logic [        MagW-1:0] mask_top,
-    input logic [        MagW-1:0] mask_next,
+    // Job banks, each held from its start to its final pad
+    input  logic                    start,
+    input  logic                    start_bank,
+    input  logic [       SlotW-1:0] slot_id   [NumBanks],
+    input  logic [   BlockDimW-1:0] width     [NumBanks],
+    input  logic [   BlockDimW-1:0] height    [NumBanks],
+    input  logic [StripeCountW-1:0] stripes   [NumBanks],
+    input  logic [      ShiftW-1:0] shift     [NumBanks],
+    input  logic [        MagW-1:0] mask_top  [NumBanks],
+    input  logic [        MagW-1:0] mask_next [NumBanks],
+    output logic                    idle,
 
     fj_slot_rd_if.coder slot,
 
@@ -37,6 +42,7 @@ module fj_t1_fetch
 
   typedef struct packed {
     logic               valid;
+    logic               bank;
     logic               pad;
     logic               final_column;
     logic               complete;
@@ -47,6 +53,7 @@ module fj_t1_fetch
   } tag_t;
 
   sequence_e                      state;
+  logic                           bank;
   logic        [     StripeW-1:0] stripe;
   logic        [     ColumnW-1:0] column_index;
   logic                           half;
@@ -87,13 +94,15 @@ module fj_t1_fetch
   // Stripe geometry
   assign rows = (rows_left >= BlockDimW'(StripeRows)) ? RowW'(StripeRows) : rows_left[RowW-1:0];
   assign need_second = rows > RowW'(2);
-  assign last_column = {1'b0, column_index} == width - 1'b1;
-  assign last_stripe = {1'b0, stripe} + 1'b1 == stripes;
+  assign last_column = {1'b0, column_index} == width[bank] - 1'b1;
+  assign last_stripe = {1'b0, stripe} + 1'b1 == stripes[bank];
+  assign idle = state == SEQ_IDLE;
   assign credit = reserved < ColumnCountW'(ColumnDepth);
 
   // Next item: a pad, or one read of a stripe column
   always_comb begin
     issue = '0;
+    issue.bank = bank;
     issue.rows = rows;
     issue.stripe = stripe;
     issue.column = column_index;
@@ -104,7 +113,7 @@ module fj_t1_fetch
         issue.pad = 1'b1;
         issue.complete = 1'b1;
         issue.rows = '0;
-        issue.final_column = stripes == '0;
+        issue.final_column = stripes[bank] == '0;
       end
       SEQ_COLUMN: begin
         issue.valid = half || credit;
@@ -127,19 +136,21 @@ module fj_t1_fetch
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= SEQ_IDLE;
+      bank <= 1'b0;
       stripe <= '0;
       column_index <= '0;
       half <= 1'b0;
       rows_left <= '0;
     end else if (start) begin
       state <= SEQ_LEAD;
+      bank <= start_bank;
       stripe <= '0;
       column_index <= '0;
       half <= 1'b0;
-      rows_left <= height;
+      rows_left <= height[start_bank];
     end else if (issue.valid) begin
       unique case (state)
-        SEQ_LEAD: state <= (stripes == '0) ? SEQ_IDLE : SEQ_COLUMN;
+        SEQ_LEAD: state <= (stripes[bank] == '0) ? SEQ_IDLE : SEQ_COLUMN;
         SEQ_COLUMN: begin
           if (!issue.complete) begin
             half <= 1'b1;
@@ -189,7 +200,7 @@ module fj_t1_fetch
   assign read_addr = {request_tag.stripe, request_tag.column, request_tag.half};
   assign response_valid = slot.rsp_valid;
   assign slot.req_valid = read_valid;
-  assign slot.req_slot = slot_id;
+  assign slot.req_slot = slot_id[request_tag.bank];
   assign slot.req_addr = read_addr;
 
   assign delivered = tag_pipe[SlotReadLatency-1];
@@ -200,13 +211,24 @@ module fj_t1_fetch
     if (delivered.valid && !delivered.pad && !delivered.half) first_word <= slot.rsp_data;
   end
 
-  function automatic raw_coef_t shifted(input logic [SlotCoefW-1:0] value, input logic present);
+  // Magnitudes are shifted to the plane slots of the bank the read belongs to
+  logic [ShiftW-1:0] delivered_shift;
+  logic [  MagW-1:0] delivered_top;
+  logic [  MagW-1:0] delivered_next;
+
+  assign delivered_shift = shift[delivered.bank];
+  assign delivered_top   = mask_top[delivered.bank];
+  assign delivered_next  = mask_next[delivered.bank];
+
+  function automatic raw_coef_t shifted(input logic [SlotCoefW-1:0] value, input logic present,
+                                        input logic [ShiftW-1:0] places, input logic [MagW-1:0] top,
+                                        input logic [MagW-1:0] next);
     logic [MagW-1:0] magnitude;
     magnitude = present ? value[MagW-1:0] : '0;
     shifted.sign = present && value[MagW];
-    shifted.magnitude = magnitude << shift;
-    shifted.above_top = |(magnitude & mask_top);
-    shifted.above_next = |(magnitude & mask_next);
+    shifted.magnitude = magnitude << places;
+    shifted.above_top = |(magnitude & top);
+    shifted.above_next = |(magnitude & next);
   endfunction
 
   // Bits 38 to 34 of a slot word are spare
@@ -218,15 +240,40 @@ module fj_t1_fetch
     lower_word = delivered.half ? slot.rsp_data : '0;
     fifo_push = delivered.valid && delivered.complete;
     fifo_data = '0;
+    fifo_data.bank = delivered.bank;
     fifo_data.rows = delivered.rows;
     fifo_data.final_column = delivered.final_column;
     fifo_data.stripe = delivered.stripe;
     fifo_data.column = delivered.column;
     if (!delivered.pad) begin
-      fifo_data.coef[0] = shifted(upper_word[UpperRowLsb+:SlotCoefW], delivered.rows > 3'd0);
-      fifo_data.coef[1] = shifted(upper_word[LowerRowLsb+:SlotCoefW], delivered.rows > 3'd1);
-      fifo_data.coef[2] = shifted(lower_word[UpperRowLsb+:SlotCoefW], delivered.rows > 3'd2);
-      fifo_data.coef[3] = shifted(lower_word[LowerRowLsb+:SlotCoefW], delivered.rows > 3'd3);
+      fifo_data.coef[0] = shifted(
+        upper_word[UpperRowLsb+:SlotCoefW],
+        delivered.rows > 3'd0,
+        delivered_shift,
+        delivered_top,
+        delivered_next
+      );
+      fifo_data.coef[1] = shifted(
+        upper_word[LowerRowLsb+:SlotCoefW],
+        delivered.rows > 3'd1,
+        delivered_shift,
+        delivered_top,
+        delivered_next
+      );
+      fifo_data.coef[2] = shifted(
+        lower_word[UpperRowLsb+:SlotCoefW],
+        delivered.rows > 3'd2,
+        delivered_shift,
+        delivered_top,
+        delivered_next
+      );
+      fifo_data.coef[3] = shifted(
+        lower_word[LowerRowLsb+:SlotCoefW],
+        delivered.rows > 3'd3,
+        delivered_shift,
+        delivered_top,
+        delivered_next
+      );
     end
   end
   /* verilator lint_on UNUSEDSIGNAL */

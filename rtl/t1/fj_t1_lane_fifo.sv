@@ -1,7 +1,8 @@
 // Symbol FIFO of one lane. It takes up to MaxWrite symbols of one pass in a
 // cycle. The last symbol of a pass is known only when the scan ends, so the
 // tail entry is held back until the pass is closed: closing marks the tail as
-// last, or pushes a none entry when the pass had no decision.
+// last, or pushes a none entry when the pass had no decision. The next job's
+// pass on the lane may follow in the cycle after the close.
 module fj_t1_lane_fifo
   import fj_pkg::*;
   import fj_t1_pkg::*;
@@ -11,13 +12,12 @@ module fj_t1_lane_fifo
     input logic clk,
     input logic rst_n,
 
-    input logic   start,
     input logic   push,
     input group_t group,
     input logic   close,
 
     output logic room,
-    output logic closing,
+    output logic close_room,
 
     output logic    out_valid,
     input  logic    out_ready,
@@ -40,9 +40,10 @@ module fj_t1_lane_fifo
   lane_entry_t                   head;
 
   assign push_count = push ? group.count : '0;
-  assign push_none = closing && count < LaneCountW'(LaneDepth);
+  assign push_none = close && !written;
   assign mark_last = close && written;
   assign room = count <= LaneCountW'(LaneDepth - MaxWrite);
+  assign close_room = written || count < LaneCountW'(LaneDepth);
 
   // Storage
   always_ff @(posedge clk) begin
@@ -66,15 +67,12 @@ module fj_t1_lane_fifo
       read_pointer <= '0;
       count <= '0;
       written <= 1'b0;
-      closing <= 1'b0;
     end else begin
       write_pointer <= write_pointer + PointerW'(push_count) + PointerW'(push_none);
       read_pointer <= read_pointer + PointerW'(pop);
       count <= count + LaneCountW'(push_count) + LaneCountW'(push_none) - LaneCountW'(pop);
-      if (start) written <= 1'b0;
+      if (close) written <= 1'b0;
       else if (push_count != '0) written <= 1'b1;
-      if (close && !written) closing <= 1'b1;
-      else if (push_none) closing <= 1'b0;
     end
   end
 

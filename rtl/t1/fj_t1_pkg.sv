@@ -50,7 +50,11 @@ package fj_t1_pkg;
     logic            above_next;
   } raw_coef_t;
 
+  // Job banks: a coder holds the job it scans and the next one
+  localparam int unsigned NumBanks = 2;
+
   typedef struct packed {
+    logic                       bank;
     logic [RowW-1:0]            rows;
     logic                       final_column;
     logic [StripeW-1:0]         stripe;
@@ -74,6 +78,7 @@ package fj_t1_pkg;
 
   // Column waiting for its significance propagation
   typedef struct packed {
+    logic                   bank;
     logic [RowW-1:0]        rows;
     logic                   final_column;
     logic [ColumnW-1:0]     column;
@@ -83,6 +88,7 @@ package fj_t1_pkg;
 
   // Column with its significance propagation done
   typedef struct packed {
+    logic                                 bank;
     logic [RowW-1:0]                      rows;
     logic                                 final_column;
     above_t                               above;
@@ -119,6 +125,7 @@ package fj_t1_pkg;
   typedef struct packed {
     logic                        valid;
     logic                        final_token;
+    logic                        bank;
     logic [RowIndexW-1:0]        row;
     logic                        sign;
     logic [MagW-1:0]             magnitude;

@@ -3,7 +3,9 @@
 // propagation of a whole column is formed, one column ahead of the column
 // being coded, and the coded column then spends one cycle per row (one for a
 // pad) in the window while its neighbourhoods go out. The last row of each
-// column is kept in a line register for the stripe below.
+// column is kept in a line register for the stripe below. Jobs follow each
+// other without a restart, their pad columns keeping them apart, and every
+// column reads the plane masks of its own job bank.
 module fj_t1_scan
   import fj_pkg::*;
   import fj_t1_pkg::*;
@@ -11,10 +13,9 @@ module fj_t1_scan
     input logic clk,
     input logic rst_n,
 
-    input logic                 start,
     input logic                 advance,
-    input logic [MaxPlanes-1:0] spp_ok,
-    input logic [MaxPlanes-1:0] cleanup_ok,
+    input logic [MaxPlanes-1:0] spp_ok    [NumBanks],
+    input logic [MaxPlanes-1:0] cleanup_ok[NumBanks],
 
     input  logic        column_valid,
     input  raw_column_t column,
@@ -29,12 +30,11 @@ module fj_t1_scan
   scan_column_t                                   scan_middle;
   scan_column_t                                   scan_left;
 
-  above_t                                         line        [NumColumns];
+  above_t                                         line         [NumColumns];
   above_t                                         line_data;
   above_t                                         above_in;
   logic                                           line_write;
 
-  logic                                           scanning;
   logic                                           flushing;
   logic                                           pending;
   logic           [ RowIndexW-1:0]                row;
@@ -48,24 +48,38 @@ module fj_t1_scan
   look_column_t                                   loaded;
   neighbourhood_t                                 window_view;
 
-  // Step control
+  // Step control. While a job's final pad is still ahead of the window and
+  // nothing has been loaded behind it, empty columns are stepped in when the
+  // next job has no column ready, so that a job ends without waiting for the
+  // next one. Once the next job's first column is in, the scan waits for its
+  // columns instead, because an empty column between two of them would be
+  // taken for a neighbour.
+  logic                                           behind_final;
+
   assign last_row = {1'b0, row} + 1'b1 >= scan_middle.rows;
   assign row_fire = advance && pending;
-  assign step = advance && scanning && (column_valid || flushing) && !scan_middle.final_column &&
-      (!pending || last_row);
-  assign column_pop = step && !flushing;
+  assign flushing = behind_final && (look_next.final_column || look_right.final_column ||
+      scan_right.final_column || (scan_middle.final_column && pending));
+  assign step = advance && (column_valid || flushing) && (!pending || last_row);
+  assign column_pop = step && column_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) behind_final <= 1'b0;
+    else if (column_pop) behind_final <= column.final_column;
+  end
 
   // Significance propagation of the column entering the scan registers
   fj_t1_spp_column u_spp (
       .left     (scan_right),
       .center   (look_right),
       .right    (look_next),
-      .plane_ok (spp_ok),
+      .plane_ok (spp_ok[look_right.bank]),
       .spp_new  (spp_new),
       .spp_visit(spp_visit)
   );
 
   always_comb begin
+    scanned.bank = look_right.bank;
     scanned.rows = look_right.rows;
     scanned.final_column = look_right.final_column;
     scanned.above = look_right.above;
@@ -92,10 +106,11 @@ module fj_t1_scan
     else above_in = line[column.column];
   end
 
-  // Column entering the look-ahead, a bubble while flushing
+  // Column entering the look-ahead, or an empty column while flushing
   always_comb begin
     loaded = '0;
-    if (!flushing) begin
+    if (column_valid) begin
+      loaded.bank = column.bank;
       loaded.rows = column.rows;
       loaded.final_column = column.final_column;
       loaded.column = column.column;
@@ -104,20 +119,14 @@ module fj_t1_scan
     end
   end
 
-  // Column registers: control is cleared at job start, data is written at every step
+  // Column registers: control and bank are reset, data is written at every step
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      look_next.rows <= '0;
-      look_next.final_column <= 1'b0;
-      look_right.rows <= '0;
-      look_right.final_column <= 1'b0;
-      scan_right.rows <= '0;
-      scan_right.final_column <= 1'b0;
-      scan_middle.rows <= '0;
-      scan_middle.final_column <= 1'b0;
-      scan_left.rows <= '0;
-      scan_left.final_column <= 1'b0;
-    end else if (start) begin
+      look_next.bank <= 1'b0;
+      look_right.bank <= 1'b0;
+      scan_right.bank <= 1'b0;
+      scan_middle.bank <= 1'b0;
+      scan_left.bank <= 1'b0;
       look_next.rows <= '0;
       look_next.final_column <= 1'b0;
       look_right.rows <= '0;
@@ -129,6 +138,11 @@ module fj_t1_scan
       scan_left.rows <= '0;
       scan_left.final_column <= 1'b0;
     end else if (step) begin
+      look_next.bank <= loaded.bank;
+      look_right.bank <= look_next.bank;
+      scan_right.bank <= scanned.bank;
+      scan_middle.bank <= scan_right.bank;
+      scan_left.bank <= scan_middle.bank;
       look_next.rows <= loaded.rows;
       look_next.final_column <= loaded.final_column;
       look_right.rows <= look_next.rows;
@@ -168,25 +182,14 @@ module fj_t1_scan
   // Row sequencing
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      scanning <= 1'b0;
-      flushing <= 1'b0;
       pending <= 1'b0;
       row <= '0;
-    end else if (start) begin
-      scanning <= 1'b1;
-      flushing <= 1'b0;
-      pending <= 1'b0;
+    end else if (step) begin
+      pending <= 1'b1;
       row <= '0;
-    end else begin
-      if (column_pop && column.final_column) flushing <= 1'b1;
-      if (row_fire && scan_middle.final_column) scanning <= 1'b0;
-      if (step) begin
-        pending <= 1'b1;
-        row <= '0;
-      end else if (row_fire) begin
-        if (last_row) pending <= 1'b0;
-        else row <= row + 1'b1;
-      end
+    end else if (row_fire) begin
+      if (last_row) pending <= 1'b0;
+      else row <= row + 1'b1;
     end
   end
 
@@ -196,7 +199,7 @@ module fj_t1_scan
       .middle    (scan_middle),
       .right     (scan_right),
       .row       (row),
-      .cleanup_ok(cleanup_ok),
+      .cleanup_ok(cleanup_ok[scan_middle.bank]),
       .view      (window_view)
   );
 
@@ -204,9 +207,11 @@ module fj_t1_scan
     if (!rst_n) begin
       view_q.valid <= 1'b0;
       view_q.final_token <= 1'b0;
+      view_q.bank <= 1'b0;
     end else if (advance) begin
       view_q.valid <= row_fire && window_view.valid;
       view_q.final_token <= row_fire && window_view.final_token;
+      view_q.bank <= window_view.bank;
     end
   end
 

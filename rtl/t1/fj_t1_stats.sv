@@ -1,6 +1,7 @@
 // Distortion reduction of every pass of a job, and the statistics beats that
-// go out in lane order once the scan is over. The sums are copied at the end
-// of the scan, so the next job's scan can start while they go out.
+// go out in lane order once the scan is over. At a job's final token the sums
+// are copied into the job's bank and cleared, so the scan goes on into the
+// next job while they wait for the MQ coder to take their job and go out.
 module fj_t1_stats
   import fj_pkg::*;
   import fj_t1_pkg::*;
@@ -8,42 +9,51 @@ module fj_t1_stats
     input logic clk,
     input logic rst_n,
 
-    input logic                                              start,
     input logic                                              accumulate,
     input logic signed [NumPassSlots-1:0][ContributionW-1:0] contribution,
 
     input logic              begin_stats,
+    input logic              begin_bank,
     input logic              has_top,
     input logic [PlaneW-1:0] top_plane,
     input logic [ PassW-1:0] first_index,
     input logic [ PassW-1:0] pass_count,
+
+    // Banks whose job the MQ coder holds
+    input logic [NumBanks-1:0] handed,
 
     output logic       stat_valid,
     output pass_stat_t stat,
     output logic       stat_last,
     input  logic       stat_ready,
 
-    output logic busy
+    output logic [NumBanks-1:0] busy
 );
 
-  logic signed [    DistW-1:0] total      [  NumPassSlots];
-  logic signed [    DistW-1:0] held       [  NumPassSlots];
-  logic signed [    DistW-1:0] held_view  [1 << PassSlotW];
-  logic        [    PassW-1:0] held_count;
-  logic        [   PlaneW-1:0] held_top;
+  logic signed [    DistW-1:0] total        [  NumPassSlots];
+  logic signed [    DistW-1:0] held         [      NumBanks] [NumPassSlots];
+  logic signed [    DistW-1:0] held_view    [1 << PassSlotW];
+  logic        [    PassW-1:0] held_count   [      NumBanks];
+  logic        [   PlaneW-1:0] held_top     [      NumBanks];
+  logic        [    PassW-1:0] held_first   [      NumBanks];
+  logic        [ NumBanks-1:0] held_has_top;
+  logic        [ NumBanks-1:0] waiting;
+  logic                        send_bank;
   logic                        sending;
   logic        [    PassW-1:0] lane;
   logic        [PassSlotW-1:0] pass_slot;
   logic        [   PlaneW-1:0] plane_step;
   logic        [          1:0] pass_type;
   logic        [    PassW-1:0] pass_index;
+  logic                        launch;
   logic                        issue;
   logic                        last_lane;
   pass_type_e                  type_label;
 
-  // Accumulators
+  // Accumulators. The final token carries no decision, so nothing is added
+  // in the cycle they are cleared.
   always_ff @(posedge clk) begin
-    if (!rst_n || start) begin
+    if (!rst_n || begin_stats) begin
       for (int s = 0; s < NumPassSlots; s++) total[s] <= '0;
     end else if (accumulate) begin
       for (int s = 0; s < NumPassSlots; s++) begin
@@ -52,26 +62,29 @@ module fj_t1_stats
     end
   end
 
-  // Sums of the finished scan, and their read view sized to the pass slot index
+  // Sums of each finished scan, and the read view of the bank going out
   always_ff @(posedge clk) begin
     if (begin_stats) begin
-      held <= total;
-      held_count <= pass_count;
-      held_top <= top_plane;
+      held[begin_bank] <= total;
+      held_count[begin_bank] <= pass_count;
+      held_top[begin_bank] <= top_plane;
+      held_first[begin_bank] <= first_index;
+      held_has_top[begin_bank] <= has_top;
     end
   end
 
   for (genvar s = 0; s < (1 << PassSlotW); s++) begin : g_view
     if (s < NumPassSlots) begin : g_slot
-      assign held_view[s] = held[s];
+      assign held_view[s] = held[send_bank][s];
     end else begin : g_pad
       assign held_view[s] = '0;
     end
   end
 
-  // Beat sequencing
+  // Banks go out in job order, each once the MQ coder holds its job
+  assign launch = !sending && !stat_valid && waiting[send_bank] && handed[send_bank];
   assign issue = sending && (!stat_valid || stat_ready);
-  assign last_lane = lane == held_count - 1'b1;
+  assign last_lane = lane == held_count[send_bank] - 1'b1;
 
   always_comb begin
     unique case (pass_type)
@@ -83,6 +96,8 @@ module fj_t1_stats
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      waiting <= '0;
+      send_bank <= 1'b0;
       sending <= 1'b0;
       lane <= '0;
       pass_slot <= '0;
@@ -91,41 +106,60 @@ module fj_t1_stats
       pass_index <= '0;
       stat_valid <= 1'b0;
       stat_last <= 1'b0;
-    end else if (begin_stats) begin
-      sending <= pass_count != '0;
-      lane <= '0;
-      pass_slot <= has_top ? PassSlotW'(TypeCleanup) : PassSlotW'(TypeSignificance);
-      plane_step <= '0;
-      pass_type <= has_top ? 2'(TypeCleanup) : 2'(TypeSignificance);
-      pass_index <= first_index;
-    end else if (issue) begin
-      stat_valid <= 1'b1;
-      stat_last <= last_lane;
-      lane <= lane + 1'b1;
-      pass_slot <= pass_slot + 1'b1;
-      pass_index <= pass_index + 1'b1;
-      if (pass_type == 2'(TypeCleanup)) begin
-        pass_type  <= 2'(TypeSignificance);
-        plane_step <= plane_step + 1'b1;
-      end else begin
-        pass_type <= pass_type + 1'b1;
+    end else begin
+      if (begin_stats) waiting[begin_bank] <= 1'b1;
+
+      if (launch) begin
+        sending <= held_count[send_bank] != '0;
+        lane <= '0;
+        pass_slot <= held_has_top[send_bank] ? PassSlotW'(TypeCleanup) :
+            PassSlotW'(TypeSignificance);
+        plane_step <= '0;
+        pass_type <= held_has_top[send_bank] ? 2'(TypeCleanup) : 2'(TypeSignificance);
+        pass_index <= held_first[send_bank];
+        if (held_count[send_bank] == '0) begin
+          waiting[send_bank] <= 1'b0;
+          send_bank <= !send_bank;
+        end
       end
-      if (last_lane) sending <= 1'b0;
-    end else if (stat_ready) begin
-      stat_valid <= 1'b0;
-      stat_last  <= 1'b0;
+
+      if (issue) begin
+        stat_valid <= 1'b1;
+        stat_last <= last_lane;
+        lane <= lane + 1'b1;
+        pass_slot <= pass_slot + 1'b1;
+        pass_index <= pass_index + 1'b1;
+        if (pass_type == 2'(TypeCleanup)) begin
+          pass_type  <= 2'(TypeSignificance);
+          plane_step <= plane_step + 1'b1;
+        end else begin
+          pass_type <= pass_type + 1'b1;
+        end
+        if (last_lane) sending <= 1'b0;
+      end else if (stat_ready) begin
+        stat_valid <= 1'b0;
+        stat_last  <= 1'b0;
+        // The bank is released with its last beat, so the next bank may
+        // launch in the following cycle
+        if (stat_valid && stat_last) begin
+          waiting[send_bank] <= 1'b0;
+          send_bank <= !send_bank;
+        end
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (issue) begin
       stat.pass_index <= pass_index;
-      stat.plane <= held_top - plane_step;
+      stat.plane <= held_top[send_bank] - plane_step;
       stat.pass_type <= type_label;
       stat.distortion <= held_view[pass_slot];
     end
   end
 
-  assign busy = sending || stat_valid;
+  for (genvar b = 0; b < NumBanks; b++) begin : g_busy
+    assign busy[b] = waiting[b];
+  end
 
 endmodule

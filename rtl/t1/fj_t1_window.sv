@@ -139,6 +139,7 @@ module fj_t1_window
     view = '0;
     view.valid = middle.rows > {1'b0, row};
     view.final_token = middle.final_column;
+    view.bank = middle.bank;
     view.row = row;
     view.sign = center.sign;
     view.magnitude = middle.coef[row].magnitude;

@@ -399,6 +399,7 @@ class Bench : public fj::Agent {
       stat_open_[c].clear();
       stat_done_[c].clear();
       scan_[c] = ScanTrack();
+      accepts_[c].clear();
     }
     for (Burst& burst : bursts_)
       if (burst.owner_block < 0) burst.owner_block = kAbandoned;
@@ -476,6 +477,7 @@ class Bench : public fj::Agent {
       Block& block = blocks_[presented_[c]];
       const int j = static_cast<int>(block.next_job);
       block.results[j].accept_cycle = tick.cycle;
+      if (block.jobs[j].plane_count > 0) accepts_[c].push_back(tick.cycle);
       if (settings_.trace_jobs)
         std::printf("INFO cycle %" PRIu64 ": coder %d takes %s\n", tick.cycle, c, job_text(block.jobs[j]).c_str());
       block.results[j].coder = c;
@@ -716,26 +718,58 @@ class Bench : public fj::Agent {
 
   void match_monitor(int c);
 
-  // Gaps between the last coefficient of a job and the first of the next one
+  // Gaps between the last coefficient of a job and the first of the next one, and
+  // the cycles since the last coefficient by what held the scan
   struct ScanTrack {
     uint64_t last_coef = 0;
     bool any_coef = false;
     bool ended = false;
     uint64_t end_coef = 0;
+    uint64_t stall = 0, starved = 0, empty = 0;
+    uint64_t held_stall = 0, held_starved = 0, held_empty = 0;
   };
 
   void commit_scan(const fj::Tick& tick) {
     for (int c = 0; c < kCoders; c++) {
+      if (get_bits(top_.mon_page_wait, c, 1)) page_wait_cycles_++;
       ScanTrack& track = scan_[c];
       if (get_bits(top_.mon_coef, c, 1)) {
-        if (track.ended) gaps_.push_back(tick.cycle - track.end_coef - 1);
+        // the job whose first coefficient this is, if it is one
+        uint64_t accepted = tick.cycle;
+        if ((track.ended || !track.any_coef) && !accepts_[c].empty()) {
+          accepted = accepts_[c].front();
+          accepts_[c].pop_front();
+        }
+        if (track.ended) {
+          const uint64_t gap = tick.cycle - track.end_coef - 1;
+          const uint64_t full = track.held_stall + track.stall;
+          gaps_.push_back(gap);
+          gap_stall_ += full;
+          gap_starved_ += track.held_starved + track.starved;
+          gap_empty_ += track.held_empty + track.empty;
+          // the case the specification bounds: the job taken before the last
+          // coefficient of the one before, cycles with a lane full left out
+          if (accepted < track.end_coef) {
+            taken_gaps_++;
+            taken_gap_max_ = std::max(taken_gap_max_, gap - std::min(gap, full));
+          }
+        }
         track.ended = false;
         track.last_coef = tick.cycle;
         track.any_coef = true;
+        track.stall = track.starved = track.empty = 0;
+        continue;
       }
+      if (get_bits(top_.mon_stall, c, 1)) track.stall++;
+      else if (get_bits(top_.mon_starved, c, 1)) track.starved++;
+      if (get_bits(top_.mon_empty, c, 1)) track.empty++;
       if (get_bits(top_.mon_scan_end, c, 1) && track.any_coef) {
         track.ended = true;
         track.end_coef = track.last_coef;
+        track.held_stall = track.stall;
+        track.held_starved = track.starved;
+        track.held_empty = track.empty;
+        track.stall = track.starved = track.empty = 0;
       }
     }
   }
@@ -744,6 +778,10 @@ class Bench : public fj::Agent {
 
  public:
   std::vector<uint64_t> gaps_;
+  uint64_t gap_stall_ = 0, gap_starved_ = 0, gap_empty_ = 0;
+  uint64_t page_wait_cycles_ = 0;
+  uint64_t taken_gaps_ = 0, taken_gap_max_ = 0;
+  std::deque<uint64_t> accepts_[kCoders];
 
  private:
   fj::Sim<Vfj_coder_tb>& sim_;
@@ -1561,7 +1599,11 @@ int main(int argc, char** argv) {
   } else if (mode == "small_buffer") {
     // Blocks larger than a reduced coder buffer, as whole-block jobs so that a job's
     // kept passes are the block's prefix. Small blocks in between must keep every pass.
-    settings.one_job_per_coder = true;
+    // With +early=1 a coder gets its next job while the last one drains, which then
+    // still holds pages of the buffer.
+    uint64_t early = 0;
+    sim.plusarg("early", early);
+    settings.one_job_per_coder = early == 0;
     const Kind large[] = {Kind::kNoise, Kind::kFull16, Kind::kRampPlanes, Kind::kLaplace};
     for (int i = 0; i < 8; i++) {
       const int size = i < 4 ? 64 : 32;
@@ -1646,7 +1688,14 @@ int main(int argc, char** argv) {
     settings.done_ready = 1.0;
     settings.alloc_delay_max = 0;
     settings.b_delay_max = 2;
-    for (int i = 0; i < 96; i++) add_block(rng, blocks, Kind::kLaplace, 8, 8, Split::kWhole, record_next);
+    // +shapes=1 takes blocks of every width and height from 1 to 16 instead of 8 x 8
+    uint64_t shapes = 0;
+    sim.plusarg("shapes", shapes);
+    for (int i = 0; i < 96; i++) {
+      const int width = shapes ? static_cast<int>(rng.range(1, 16)) : 8;
+      const int height = shapes ? static_cast<int>(rng.range(1, 16)) : 8;
+      add_block(rng, blocks, Kind::kLaplace, width, height, Split::kWhole, record_next);
+    }
   } else {
     // The scheduler gives a coder its next job once the last one is done. The overlap
     // mode offers jobs whenever the coder's ready is high.
@@ -1760,6 +1809,9 @@ int main(int argc, char** argv) {
     std::printf("INFO coder buffer of %" PRIu64 " pages: %d of %zu blocks dropped %" PRIu64 " passes\n", buffer_pages,
                 overflow_blocks, blocks.size(), bench.dropped_passes_);
     sim.check(bench.dropped_passes_ > 0, "no pass was dropped with a coder buffer of %" PRIu64 " pages", buffer_pages);
+    std::printf("INFO %" PRIu64 " cycles of buffer writes waited for pages held by a drain\n", bench.page_wait_cycles_);
+    if (!settings.one_job_per_coder)
+      sim.check(bench.page_wait_cycles_ > 0, "no job waited for pages held by the previous job's drain");
   }
   if (settings.perf) {
     bench.print_throughput();
@@ -1777,8 +1829,24 @@ int main(int argc, char** argv) {
                 "of a job and the first of the next\n", bench.gaps_.size(),
                 bench.gaps_.empty() ? 0.0 : static_cast<double>(total) / static_cast<double>(bench.gaps_.size()),
                 largest);
+    std::printf("GAP cycles by cause: %" PRIu64 " with a lane full, %" PRIu64 " waiting for columns, %" PRIu64
+                " with no job in the coder, the rest filling the scan\n",
+                bench.gap_stall_, bench.gap_starved_, bench.gap_empty_);
+    std::printf("GAP %" PRIu64 " job starts whose job was taken before the last coefficient of the one before: "
+                "%" PRIu64 " cycles at most, cycles with a lane full left out\n", bench.taken_gaps_,
+                bench.taken_gap_max_);
     sim.check(!bench.gaps_.empty(), "no job followed another on a coder");
-    if (check_gap) sim.check(largest <= gap_bound, "gap of %" PRIu64 " cycles, bound %" PRIu64, largest, gap_bound);
+    // +gap_taken=1 checks the bound on those job starts only, and otherwise every gap is checked
+    uint64_t gap_taken = 0;
+    sim.plusarg("gap_taken", gap_taken);
+    if (gap_taken) {
+      sim.check(bench.taken_gaps_ > 0, "no job was taken before the last coefficient of the one before");
+      if (check_gap)
+        sim.check(bench.taken_gap_max_ <= gap_bound, "gap of %" PRIu64 " cycles after a job taken in time, bound %" PRIu64,
+                  bench.taken_gap_max_, gap_bound);
+    } else if (check_gap) {
+      sim.check(largest <= gap_bound, "gap of %" PRIu64 " cycles, bound %" PRIu64, largest, gap_bound);
+    }
   }
   if (!assertions) sim.error("assertions were switched off with +assertions=0, so this run cannot pass");
   return sim.finish();

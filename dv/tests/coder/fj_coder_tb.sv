@@ -73,7 +73,16 @@ module fj_coder_tb
 
     // Context formation, observed only: a coefficient formed, and the job's scan end
     output logic [NumCoders-1:0] mon_coef,
-    output logic [NumCoders-1:0] mon_scan_end
+    output logic [NumCoders-1:0] mon_scan_end,
+
+    // Why a scan does not form a coefficient, observed only: a lane without room,
+    // no column from the slot reads, and no job in the coder
+    output logic [NumCoders-1:0] mon_stall,
+    output logic [NumCoders-1:0] mon_starved,
+    output logic [NumCoders-1:0] mon_empty,
+
+    // A job's buffer writes waiting for pages that the previous job's drain holds, observed only
+    output logic [NumCoders-1:0] mon_page_wait
 );
 
   fj_stream_if #(.T(job_t)) job_if[NumCoders] ();
@@ -113,6 +122,12 @@ module fj_coder_tb
         u_t1.g_coder[c].u_coder.scan_enable && u_t1.g_coder[c].u_coder.view_q.valid;
     assign mon_scan_end[c] = u_t1.g_coder[c].u_coder.scanning &&
         u_t1.g_coder[c].u_coder.scan_enable && u_t1.g_coder[c].u_coder.final_q;
+    assign mon_stall[c] = !u_t1.g_coder[c].u_coder.scan_enable;
+    assign mon_starved[c] = u_t1.g_coder[c].u_coder.scan_enable &&
+        !u_t1.g_coder[c].u_coder.u_scan.step && !u_t1.g_coder[c].u_coder.u_scan.pending &&
+        !u_t1.g_coder[c].u_coder.column_valid;
+    assign mon_empty[c] = !u_t1.g_coder[c].u_coder.scanning;
+    assign mon_page_wait[c] = u_mq.g_coder[c].u_coder.u_buffer.page_wait;
   end
 
   // Write client

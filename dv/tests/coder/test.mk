@@ -61,6 +61,18 @@ coder_small_buffer_CYCLES := 3000000
 coder_small_buffer_ARGS   := +mode=small_buffer +buffer_pages=24 $(CODER_X_ALLOW)
 coder_small_buffer_SIMULATORS := verilator
 
+# The same with jobs offered while the last one drains, so that a job can find the
+# buffer's pages held by the drain of the one before
+TESTS += coder_small_buffer_early
+coder_small_buffer_early_TOP    := fj_coder_tb
+coder_small_buffer_early_F      := dv/tests/coder/tb_small_buffer.f
+coder_small_buffer_early_CPP    := $(CODER_CPP)
+coder_small_buffer_early_SEEDS  := 1 2
+coder_small_buffer_early_CYCLES := 3000000
+coder_small_buffer_early_ARGS   := +mode=small_buffer +early=1 +buffer_pages=24 $(CODER_X_ALLOW)
+coder_small_buffer_early_SIMULATORS := verilator
+coder_small_buffer_early_BUILD_AS := coder_small_buffer
+
 # One MQ engine against the model's encoder, and its issue rate while two lanes hold symbols
 TESTS += engine_unit
 engine_unit_TOP    := fj_engine_tb
@@ -90,3 +102,17 @@ coder_gap_CYCLES := 1000000
 coder_gap_ARGS   := +mode=gap +gap_bound=16 $(CODER_X_ALLOW)
 coder_gap_SIMULATORS := verilator
 coder_gap_BUILD_AS := coder_unit
+
+# The same with blocks of every width and height up to 16, so that short stripes leave
+# the slot reads little time to fetch the next job's first columns. The bound is checked
+# where the specification states it: on jobs taken before the last coefficient of the
+# job before, not counting cycles with a symbol FIFO full. The log also gives every gap.
+TESTS += coder_gap_shapes
+coder_gap_shapes_TOP    := fj_coder_tb
+coder_gap_shapes_F      := dv/tests/coder/tb.f
+coder_gap_shapes_CPP    := $(CODER_CPP)
+coder_gap_shapes_SEEDS  := 1 2
+coder_gap_shapes_CYCLES := 1000000
+coder_gap_shapes_ARGS   := +mode=gap +shapes=1 +gap_taken=1 +gap_bound=16 $(CODER_X_ALLOW)
+coder_gap_shapes_SIMULATORS := verilator
+coder_gap_shapes_BUILD_AS := coder_unit

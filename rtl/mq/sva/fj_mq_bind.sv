@@ -35,24 +35,29 @@ bind fj_mq_engine fj_mq_engine_chk #(
 bind fj_mq_buffer fj_mq_buffer_chk #(
     .BUFFER_PAGES(BUFFER_PAGES)
 ) u_buffer_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .job_start   (job_start),
-    .engine_ready(engine_ready),
-    .write_now   (write_now),
-    .need_page   (need_page),
-    .entry_pass  (entry_pass),
-    .drop_now    (drop_now),
-    .victim      (victim),
-    .victim_words(victim_words),
-    .free_head_q (free_head_q),
-    .free_count_q(free_count_q),
-    .head_q      (head_q),
-    .tail_q      (tail_q),
-    .words_q     (words_q),
-    .drain_read  (drain_read),
-    .in_job      (in_job),
-    .dropped_q   (dropped_q)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .job_start      (job_start),
+    .seal           (seal),
+    .drain_page_done(drain_page_done),
+    .drain_page_q   (drain_page_q),
+    .drain_pages_q  (drain_pages_q),
+    .page_wait      (page_wait),
+    .engine_ready   (engine_ready),
+    .write_now      (write_now),
+    .need_page      (need_page),
+    .entry_pass     (entry_pass),
+    .drop_now       (drop_now),
+    .victim         (victim),
+    .victim_words   (victim_words),
+    .free_head_q    (free_head_q),
+    .free_count_q   (free_count_q),
+    .head_q         (head_q),
+    .tail_q         (tail_q),
+    .words_q        (words_q),
+    .drain_read     (drain_read),
+    .in_job         (in_job),
+    .dropped_q      (dropped_q)
 );
 
 bind fj_mq_drain fj_mq_drain_chk u_drain_chk (

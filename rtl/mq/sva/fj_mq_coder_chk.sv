@@ -16,7 +16,7 @@ module fj_mq_coder_chk
     input logic       [    PassW-1:0] first_pass_q,
     input logic       [    PassW-1:0] pass_count_q,
     input logic       [    PassW-1:0] stat_count_q,
-    input logic       [          2:0] state_q,
+    input logic       [          1:0] state_q,
     input logic       [          1:0] track_valid_q,
     input logic       [JobBurstW-1:0] track_issued_q  [2],
     input logic       [JobBurstW-1:0] track_returned_q[2],
@@ -26,7 +26,7 @@ module fj_mq_coder_chk
     input job_t                       done_job
 );
 
-  localparam logic [2:0] StateIdle = 3'd0;
+  localparam logic [1:0] StateIdle = 2'd0;
 
   a_job_held :
   assert property (@(posedge clk) disable iff (!rst_n)

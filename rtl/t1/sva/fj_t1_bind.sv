@@ -1,27 +1,31 @@
 // Checkers bound into every block coder
 
 bind fj_t1_coder fj_t1_coder_chk u_coder_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .job_valid    (job_valid),
-    .job_ready    (job_ready),
-    .handoff_valid(handoff_valid),
-    .handoff_ready(handoff_ready),
-    .job_q        (job_q),
-    .stat_valid   (stat_valid),
-    .stat_ready   (stat_ready),
-    .stat_last    (stat_last),
-    .stat         (stat),
-    .start        (start),
-    .wrap         (wrap),
-    .stats_busy   (stats_busy),
-    .stats_count  (u_stats.held_count),
-    .advance      (scan_enable),
-    .pass_count   (pass_count),
-    .lane_active  (lane_active),
-    .lane_group   (lane_group),
-    .lane_room    (lane_room),
-    .scanning     (scanning)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .handoff_valid   (handoff_valid),
+    .handoff_ready   (handoff_ready),
+    .handoff_job     (sym.job),
+    .prepare         (prepare_q),
+    .prepare_job     (bank_job_q[prepare_bank_q]),
+    .prepare_passes  (prepared_passes),
+    .stat_valid      (sym.stat_valid),
+    .stat_ready      (sym.stat_ready),
+    .stat_last       (stat_last),
+    .stat            (stat),
+    .job_end         (job_end),
+    .out_bank        (out_bank),
+    .stats_busy      (stats_busy),
+    .stats_count     (u_stats.held_count[u_stats.send_bank]),
+    .stats_count_next(pass_count_q[out_bank]),
+    .advance         (scan_enable),
+    .lane_active     (lane_active_q[out_bank]),
+    .lane_writes     (lane_writes),
+    .lane_room       (lane_room),
+    .final_token     (final_q),
+    .loaded          (loaded_q),
+    .fetch_start     (fetch_start),
+    .job_take        (job_take)
 );
 
 bind fj_t1_lane_fifo fj_t1_lane_fifo_chk #(
@@ -29,7 +33,6 @@ bind fj_t1_lane_fifo fj_t1_lane_fifo_chk #(
 ) u_lane_chk (
     .clk       (clk),
     .rst_n     (rst_n),
-    .start     (start),
     .close     (close),
     .written   (written),
     .mark_last (mark_last),
@@ -43,13 +46,24 @@ bind fj_t1_lane_fifo fj_t1_lane_fifo_chk #(
     .out_none  (out_none)
 );
 
+bind fj_t1_scan fj_t1_scan_chk u_scan_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .step        (step),
+    .column_valid(column_valid),
+    .rows        (column.rows),
+    .column      (column.column),
+    .stripe      (column.stripe),
+    .final_column(column.final_column)
+);
+
 bind fj_t1_fetch fj_t1_fetch_chk u_fetch_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .read_valid     (read_valid),
     .read_addr      (read_addr),
-    .width          (width),
-    .height         (height),
+    .width          (width[request_tag.bank]),
+    .height         (height[request_tag.bank]),
     .response_valid (response_valid),
     .expect_response(response_due),
     .fifo_push      (fifo_push),

@@ -7,7 +7,6 @@ module fj_t1_lane_fifo_chk
 ) (
     input logic                      clk,
     input logic                      rst_n,
-    input logic                      start,
     input logic                      close,
     input logic                      written,
     input logic                      mark_last,
@@ -21,17 +20,13 @@ module fj_t1_lane_fifo_chk
     input logic                      out_none
 );
 
-  logic                  closed;
   logic [LaneCountW-1:0] passes_open;
 
   // Passes closed but whose last beat has not left yet
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      closed <= 1'b0;
       passes_open <= '0;
     end else begin
-      if (start) closed <= 1'b0;
-      else if (close) closed <= 1'b1;
       passes_open <= passes_open + LaneCountW'(close) - LaneCountW'(out_valid && out_ready && out_last);
     end
   end
@@ -54,11 +49,8 @@ module fj_t1_lane_fifo_chk
   ))
   else $error("lane output dropped or changed before it was taken");
 
-  assert property (@(posedge clk) disable iff (!rst_n) close |-> !closed)
-  else $error("lane closed twice in one job");
-
-  assert property (@(posedge clk) disable iff (!rst_n) push_count != '0 |-> !closed && !close)
-  else $error("decision written after the lane was closed");
+  assert property (@(posedge clk) disable iff (!rst_n) push_count != '0 |-> !close)
+  else $error("decision written in the cycle the lane closes");
 
   assert property (@(posedge clk) disable iff (!rst_n) mark_last |-> push_count == '0 && written)
   else $error("last mark on a lane with no decision of the job");
