@@ -141,15 +141,25 @@ HARNESS_CFLAGS := -std=c++17 $(addprefix -I$(CURDIR)/,$(HARNESS_INCLUDES))
 HARNESS_OPT ?= -O2
 
 # Verilator writes the model in files of about VERILATOR_OUTPUT_SPLIT statements, so that
-# the compile of a large model spreads over every job slot.
+# the compile of a large model spreads over every job slot. Functions are cut at about
+# VERILATOR_OUTPUT_SPLIT_CFUNCS statements, because the compiler's time grows faster than
+# the size of a function; at 1000 the coder model compiles in 40% less CPU time than at
+# 20000 (doc/verification.rst has the figures).
 VERILATOR_OUTPUT_SPLIT ?= 20000
+VERILATOR_OUTPUT_SPLIT_CFUNCS ?= 1000
 VERILATOR_OPT_FAST ?= -O1
 VERILATOR_OPT_SLOW ?= -O0
 VERILATOR_MODEL_FLAGS = --cc $(X_RANDOM) $(if $(filter 1,$(COVERAGE)),--coverage) --assert \
-  -Wno-fatal -Wno-lint -Wno-style --output-split $(VERILATOR_OUTPUT_SPLIT) --output-groups 0 \
+  -Wno-fatal -Wno-lint -Wno-style --output-split $(VERILATOR_OUTPUT_SPLIT) \
+  --output-split-cfuncs $(VERILATOR_OUTPUT_SPLIT_CFUNCS) --output-groups 0 \
   -CFLAGS "$(HARNESS_CFLAGS)"
-VERILATOR_MAKE_FLAGS = "OPT_FAST=$(VERILATOR_OPT_FAST)" "OPT_SLOW=$(VERILATOR_OPT_SLOW)" "OPT_GLOBAL=-O2" \
-  $(if $(CCACHE),OBJCACHE=$(CCACHE))
+VERILATOR_MAKE_FLAGS = "OPT_FAST=$(or $($(1)_OPT_FAST),$(VERILATOR_OPT_FAST))" "OPT_SLOW=$(VERILATOR_OPT_SLOW)" \
+  "OPT_GLOBAL=-O2" $(if $(CCACHE),OBJCACHE=$(CCACHE))
+
+# A build whose runs are short can set <test>_OPT_FAST := -O0. Its model compiles in about
+# two fifths of the CPU time and runs about five times slower. The small-buffer coder model
+# runs one short seed, so it is compiled that way.
+coder_small_buffer_OPT_FAST ?= -O0
 
 # The model C++ goes through a compiler cache where one is installed. A mutant's model
 # differs from the unchanged one in a few files, so most of its compiles are hits. Paths
@@ -176,22 +186,33 @@ $(foreach test,$(sort $(RUN_TESTS) $(foreach test,$(RUN_TESTS),$(call build_of,$
   $(eval $(test)_MODEL_KEY := $($(test)_TOP)-$(shell md5sum < $($(test)_F) 2>/dev/null | cut -c1-10)))
 model_key = $($(call build_of,$(1))_MODEL_KEY)
 model_dir = $(MODEL_BUILD)/$(call model_key,$(1))
-harness_objects = $(patsubst %.cpp,$(HARNESS_BUILD)/$(call model_key,$(1))/%.o,$($(1)_CPP))
+
+# The test and harness C++ (under dv/tests/ and dv/harness/) includes the Verilated header,
+# or its four-state stand-in, and is compiled for each model. The rest (the reference model
+# and the decoder) must not include either, and is compiled once, position independent, for
+# every Verilator, four-state and model build.
+OWN_CPP_DIRS := dv/tests/% dv/harness/%
+own_cpp = $(filter $(OWN_CPP_DIRS),$($(1)_CPP))
+shared_objects = $(patsubst %.cpp,$(HARNESS_BUILD)/shared/%.o,$(filter-out $(OWN_CPP_DIRS),$($(1)_CPP)))
+harness_objects = $(patsubst %.cpp,$(HARNESS_BUILD)/$(call model_key,$(1))/%.o,$(call own_cpp,$(1))) \
+  $(call shared_objects,$(1))
 
 # The four-state build takes its ports from the Verilated header, so it follows the model
 # build. The test's main() becomes a coroutine under the generated root module.
 FOURSTATE_DIR := dv/harness/fourstate
 FOURSTATE_CXXFLAGS := -std=c++17 -O2 -fPIC -shared -I$(CURDIR)/$(FOURSTATE_DIR) \
   $(addprefix -I$(CURDIR)/,$(HARNESS_INCLUDES)) -Dmain=fj_fourstate_test_main
-fourstate_needs = $(call model_dir,$(1))/model.status
+fourstate_needs = $(call model_dir,$(1))/model.status $(call shared_objects,$(1))
 fourstate_build = test "$$(cat $(call model_dir,$(1))/model.status)" = ok \
   && $(PYTHON) dv/harness/gen_dpi_shell.py --top $($(1)_TOP) \
   --header $(call model_dir,$(1))/V$($(1)_TOP).h --out $(2) \
-  && $(CXX) $(FOURSTATE_CXXFLAGS) -I$(CURDIR)/$(2) -o $(2)/harness.so $(abspath $($(1)_CPP)) \
-  $(FOURSTATE_DIR)/runtime.cpp \
+  && $(CXX) $(FOURSTATE_CXXFLAGS) -I$(CURDIR)/$(2) -o $(2)/harness.so $(abspath $(call own_cpp,$(1))) \
+  $(FOURSTATE_DIR)/runtime.cpp $(call shared_objects,$(1)) \
   && $(call SIM4_BUILD,$($(1)_F),$(2))
 
-model_build = $(CXX) -std=c++17 -O2 $(addprefix -I,$(HARNESS_INCLUDES)) -o $(2)/sim $($(1)_CPP)
+model_needs = $(call shared_objects,$(1))
+model_build = $(CXX) -std=c++17 $(HARNESS_OPT) $(addprefix -I,$(HARNESS_INCLUDES)) -o $(2)/sim $(call own_cpp,$(1)) \
+  $(call shared_objects,$(1))
 
 # The four-state runs take one short case: reset, the first transfers, a reset in
 # mid-traffic and an access in the first cycle after it
@@ -224,7 +245,7 @@ sims_of = $(filter-out $(if $(filter $(1),$(FOURSTATE_TESTS)),,fourstate%),$(cal
 define build_rule
 $(call test_dir,$(1),$(2))/build.status: $(call $(2)_needs,$(1)) FORCE
 	@mkdir -p $$(@D); rm -f $$@
-	@if $$(call $(2)_build,$(1),$$(@D)) > $$(@D)/build.log 2>&1; then echo ok > $$@; \
+	@TIMEFORMAT='%R %U %S'; if { time { $$(call $(2)_build,$(1),$$(@D)); } > $$(@D)/build.log 2>&1; } 2> $$(@D)/build.time; then echo ok > $$@; \
 	else echo failed > $$@; echo "build failed: $(1) $(2), see $$(@D)/build.log"; tail -n 15 $$(@D)/build.log || true; fi
 endef
 
@@ -234,13 +255,13 @@ endef
 define model_rule
 $(MODEL_BUILD)/$(2)/model.status: FORCE
 	@mkdir -p $$(@D); rm -f $$(@D)/verilate.ok; date +%s > $$(@D)/start.time
-	@$(VERILATOR) $(VERILATOR_MODEL_FLAGS) --top-module $($(1)_TOP) -f $($(1)_F) -Mdir $$(@D) \
-	  > $$(@D)/verilate.log 2>&1 && touch $$(@D)/verilate.ok || true
+	@TIMEFORMAT='%R %U %S'; { time $(VERILATOR) $(VERILATOR_MODEL_FLAGS) --top-module $($(1)_TOP) -f $($(1)_F) -Mdir $$(@D) \
+	  > $$(@D)/verilate.log 2>&1; } 2> $$(@D)/verilate.time && touch $$(@D)/verilate.ok || true
 	@$(if $(DRY_RUN),echo "$$(MAKE) -C $$(@D) -f V$($(1)_TOP).mk",rm -f $$(@D)/library.ok; \
-	  if [ -f $$(@D)/verilate.ok ]; then \
-	  $$(MAKE) --no-print-directory -C $$(@D) -f V$($(1)_TOP).mk $(VERILATOR_MAKE_FLAGS) \
+	  if [ -f $$(@D)/verilate.ok ]; then TIMEFORMAT='%R %U %S'; { time \
+	  $$(MAKE) --no-print-directory -C $$(@D) -f V$($(1)_TOP).mk $(call VERILATOR_MAKE_FLAGS,$(1)) \
 	  --eval='fj-flags: ; @echo $$$$(CPPFLAGS) $$$$(CXXFLAGS) > harness.cflags; echo $$$$(LDFLAGS) $$$$(LDLIBS) $$$$(LIBS) > harness.ldlibs' \
-	  libV$($(1)_TOP) fj-flags > $$(@D)/build.log 2>&1 && touch $$(@D)/library.ok; fi; true)
+	  libV$($(1)_TOP) fj-flags > $$(@D)/build.log 2>&1; } 2> $$(@D)/compile.time && touch $$(@D)/library.ok; fi; true)
 	@if [ -f $$(@D)/library.ok ]; then status=ok; else status=failed; \
 	  echo "build failed: model $(2) for $(1), see $$(@D)/verilate.log and $$(@D)/build.log"; \
 	  tail -n 15 $$(@D)/verilate.log $$(@D)/build.log 2>/dev/null || true; fi; \
@@ -253,9 +274,14 @@ $(HARNESS_BUILD)/$(1)/%.o: %.cpp $(HARNESS_MODEL_BUILD)/$(1)/model.status
 	@mkdir -p $$(@D); rm -f $$@
 	@flags=$(HARNESS_MODEL_BUILD)/$(1)/harness.cflags; \
 	if [ "$$$$(cat $(HARNESS_MODEL_BUILD)/$(1)/model.status)" = ok ]; then \
-	  $(CXX) $(HARNESS_OPT) -I$(abspath $(HARNESS_MODEL_BUILD)/$(1)) $$$$(cat $$$$flags) -MP -c -o $$@ $$< > $$@.log 2>&1 \
+	  TIMEFORMAT='%R %U %S'; { time $(CXX) $(HARNESS_OPT) -I$(abspath $(HARNESS_MODEL_BUILD)/$(1)) $$$$(cat $$$$flags) -MP -c -o $$@ $$< > $$@.log 2>&1; } 2> $$@.time \
 	  || { echo "build failed: $$<, see $$@.log"; tail -n 15 $$@.log; rm -f $$@; }; fi
 endef
+
+$(HARNESS_BUILD)/shared/%.o: %.cpp
+	@mkdir -p $(@D); rm -f $@
+	@TIMEFORMAT='%R %U %S'; { time $(CXX) $(HARNESS_OPT) -fPIC $(HARNESS_CFLAGS) -MMD -MP -c -o $@ $< > $@.log 2>&1; } 2> $@.time \
+	  || { echo "build failed: $<, see $@.log"; tail -n 15 $@.log; rm -f $@; }
 
 define link_rule
 $(call test_dir,$(1),verilator)/build.status: $(call harness_objects,$(1)) $(call model_dir,$(1))/model.status
@@ -310,9 +336,14 @@ TEST_RESULTS := $(foreach test,$(RUN_TESTS),$(call results_of,$(test))) \
 TESTS_UNDEFINED := $(foreach test,$(RUN_TESTS),$(if $(and $($(test)_TOP),$($(test)_F),$($(test)_CPP),$($(test)_SEEDS),$($(test)_CYCLES)),,$(test))) \
   $(foreach test,$(RUN_MODEL_TESTS),$(if $(and $($(test)_CPP),$($(test)_SEEDS)),,$(test)))
 
-# Make starts jobs in the order of the prerequisites, so the tests with the largest cycle
-# limits (the whole block) go first and do not finish last on the critical path.
-TESTS_BY_SIZE := $(shell printf '%s\n' $(foreach test,$(RUN_TESTS),$($(test)_CYCLES):$(test)) | sort -t: -k1,1nr -s | cut -d: -f2)
+# Make starts jobs in the order of the prerequisites. The tests on the models that take
+# longest to build (FIRST_TOPS, in that order) go first, so that these builds do not finish
+# last on the critical path, and the other tests follow by cycle limit.
+FIRST_TOPS ?= fj_top fj_coder_tb
+top_rank = $(or $(firstword $(foreach position,$(shell seq $(words $(FIRST_TOPS))),\
+  $(if $(filter $(1),$(word $(position),$(FIRST_TOPS))),$(position)))),99)
+TESTS_BY_SIZE := $(shell printf '%s\n' $(foreach test,$(RUN_TESTS),$(call top_rank,$($(test)_TOP)):$($(test)_CYCLES):$(test)) \
+  | sort -t: -k1,1n -k2,2nr -s | cut -d: -f3)
 SCHEDULED_RESULTS := $(foreach test,$(TESTS_BY_SIZE),$(call results_of,$(test))) $(TEST_RESULTS)
 
 test:
@@ -396,4 +427,4 @@ formal:
 # Mutants: one-line faults on copies of rtl/ against their catching tests, JOBS at once
 
 mutants:
-	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --scratch $(BUILD)/mutants
+	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --scratch $(BUILD)/mutants --build $(BUILD)

@@ -2,12 +2,16 @@
 """Run every mutant of the joined units against its catching test.
 
 Each row is applied to its own copy of rtl/ in <scratch>/<id>/ (build/mutants by
-default), beside links to the rest of the tree. The mutant's model is built there and linked with the test
-C++ compiled once for the unchanged design, and the catching test runs in Verilator
-on its cases in order of length: the short case (+short=1), then every seed. The
-first case that kills the mutant ends its runs. A row is killed when a run fails on
-a check, an assertion or the cycle watchdog. A build error or a wall-clock time-out
-is not a kill.
+default), beside links to the rest of the tree. The mutant's model is built there
+through the compiler cache of make test, so that only the files that the fault
+changed are compiled again, and is linked with the test C++ that make test compiled
+for the unchanged design. The catching test runs in Verilator on its cases in order
+of length: the short case (+short=1), then every seed. The first case that kills the
+mutant ends its runs. A row is killed when a run fails on a check, an assertion or
+the cycle watchdog. A build error or a wall-clock time-out is not a kill.
+
+The unchanged design runs the same cases on the models of make test. A seed that
+make test ran after the model and the test C++ were last built is not run again.
 """
 
 import argparse
@@ -114,52 +118,80 @@ def cases_of(test):
     return [("short", seeds[0], "+short=1")] + [(f"seed {seed}", seed, "") for seed in seeds]
 
 
-def same_headers(folder, prebuilt):
+def same_headers(build, prebuilt):
     """True when every model header that the test C++ includes is unchanged."""
-    models = folder / "build/test/model"
+    models = build / "test/model"
     for model in models.iterdir() if models.exists() else []:
         top = model.name.rsplit("-", 1)[0]
         header = model / f"V{top}.h"
         if not header.exists():
             continue
-        original = prebuilt / "build/test/model" / header.parent.name / header.name
+        original = prebuilt / "model" / header.parent.name / header.name
         if not original.exists() or original.read_bytes() != header.read_bytes():
             return False
     return True
 
 
-def run_case(folder, test, case, jobs, timeout=None, prebuilt=None):
-    """Verdict, category and wall seconds of one case, as the Makefile writes them."""
+def verdict_of(result):
+    """Verdict, category and wall seconds of a result file and its .time beside it."""
+    if not result.exists():
+        return None, "", 0.0
+    words = result.read_text().split()
+    category = words[4].rstrip(":") if len(words) > 4 else ""
+    seconds = 0.0
+    timing = result.with_suffix(".time")
+    if timing.exists() and timing.read_text().split():
+        seconds = float(timing.read_text().split()[0])
+    return words[0], category, seconds
+
+
+def run_case(folder, build, test, case, jobs, timeout=None, prebuilt=None):
+    """Runs one case in folder with its results under folder/build; prebuilt is the
+    test folder of make test, whose models and test C++ are used or linked."""
     name, seed, plusargs = case
-    results = folder / "build/test" / test / "verilator"
+    results = folder / build / "test" / test / "verilator"
     if results.exists():
         shutil.rmtree(results)
-    command = ["make", "--no-print-directory", "-C", str(folder), "test", f"TESTS={test}",
+    command = ["make", "--no-print-directory", "-C", str(folder), "test", f"BUILD={build}", f"TESTS={test}",
                "SIMULATORS=verilator", "EXPECTED_FAILURES=/dev/null", f"JOBS={jobs}",
                f"{test}_SEEDS={seed}", f"RUN_ARGS={plusargs}"]
     if timeout:
         command.append(f"RUN_TIMEOUT={timeout}")
     if plusargs == "+short=1":
         command.append(f"{test}_CYCLES={SHORT_CYCLES}")
+    if prebuilt and folder == ROOT:
+        # The same relative paths as make test, so that Verilator finds its inputs and
+        # options unchanged and skips the model
+        prebuilt = Path(os.path.relpath(prebuilt, ROOT))
+        command.append(f"MODEL_BUILD={prebuilt / 'model'}")
     if prebuilt:
-        command += [f"HARNESS_BUILD={prebuilt / 'build/test/harness'}",
-                    f"HARNESS_MODEL_BUILD={prebuilt / 'build/test/model'}"]
-    log = folder / f"make-{test}-{name.replace(' ', '')}.log"
+        command += [f"HARNESS_BUILD={prebuilt / 'harness'}", f"HARNESS_MODEL_BUILD={prebuilt / 'model'}"]
+    log = folder / build / f"make-{test}-{name.replace(' ', '')}.log"
+    log.parent.mkdir(parents=True, exist_ok=True)
     with log.open("w") as stream:
         subprocess.run(command, stdout=stream, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL)
-    if prebuilt and not same_headers(folder, prebuilt):
+    if prebuilt and folder != ROOT and not same_headers(folder / build, prebuilt):
         # The prebuilt test C++ no longer fits the mutant's model, so it is built afresh
-        return run_case(folder, test, case, jobs, timeout)
-    result = results / f"seed{seed}.result"
-    if not result.exists():
-        return None, "", 0.0
-    words = result.read_text().split()
-    category = words[4].rstrip(":") if len(words) > 4 else ""
-    seconds = 0.0
-    timing = results / f"seed{seed}.time"
-    if timing.exists() and timing.read_text().split():
-        seconds = float(timing.read_text().split()[0])
-    return words[0], category, seconds
+        return run_case(folder, build, test, case, jobs, timeout)
+    return verdict_of(results / f"seed{seed}.result")
+
+
+def earlier_result(prebuilt, test, case):
+    """The verdict of make test for a seed case, if it ran after its model, its test C++
+    and every test.mk were last changed; else None."""
+    name, seed, plusargs = case
+    result = prebuilt / test / "verilator" / f"seed{seed}.result"
+    if plusargs or not result.exists() or not result.with_suffix(".time").exists():
+        return None
+    key = make_variable(test, "MODEL_KEY")
+    if not key:
+        return None
+    inputs = [prebuilt / "model" / key[0] / "model.status", ROOT / "Makefile"]
+    inputs += list((prebuilt / "harness" / key[0]).rglob("*.o")) + list((prebuilt / "harness/shared").rglob("*.o"))
+    inputs += list(ROOT.glob("dv/tests/*/test.mk"))
+    if not all(path.exists() and path.stat().st_mtime < result.stat().st_mtime for path in inputs):
+        return None
+    return verdict_of(result)
 
 
 def main():
@@ -168,13 +200,22 @@ def main():
                         help="mutants built and run at once (default: every core)")
     parser.add_argument("--scratch", type=Path, default=ROOT / "build/mutants",
                         help="folder for the copies (default: build/mutants)")
+    parser.add_argument("--build", type=Path, default=ROOT / "build",
+                        help="build folder of make test, whose models are reused (default: build)")
     parser.add_argument("--units", nargs="+", help="run the rows of these joined units only")
     arguments = parser.parse_args()
     jobs = max(1, arguments.jobs)
     scratch = arguments.scratch.resolve()
-    baseline_folder = scratch / "baseline"
-    # One compiler cache for every copy, so that a mutant recompiles only what it changed
-    os.environ.setdefault("CCACHE_DIR", str(scratch / "ccache"))
+    prebuilt = (arguments.build if arguments.build.is_absolute() else ROOT / arguments.build).resolve() / "test"
+    baseline_build = os.path.relpath(scratch / "baseline", ROOT)
+    # A mutant builds in its copy under the same relative folder as make test, so that the
+    # compiler sees the same relative paths and the cache hits
+    mutant_build = os.path.relpath(prebuilt.parent, ROOT)
+    if mutant_build.startswith(".."):
+        mutant_build = "build"
+    # The compiler cache of make test, so that a mutant recompiles only what it changed
+    os.environ.setdefault("CCACHE_DIR", str(prebuilt.parent / "ccache"))
+    os.environ.setdefault("CCACHE_BASEDIR", str(ROOT))
 
     units = set(listed(HERE / "units.txt"))
     waivers = listed(HERE / "waivers.txt")
@@ -192,20 +233,26 @@ def main():
         sys.exit(f"mutants: no rows for the joined units {sorted(units)}")
 
     # The catching tests must pass every case on the unchanged design. Their short
-    # cases build every model and the test C++ that the mutants link against.
+    # cases run first, on the models of make test (built here if make test has not run).
     tests = sorted({row["test"] for row in rows})
     cases = {test: cases_of(test) for test in tests}
-    mirror(baseline_folder)
     baseline = {}
-    locks = {test: threading.Lock() for test in tests}
+    # Tests on one model take turns, so that one make at a time refreshes it
+    keys = {test: " ".join(make_variable(test, "MODEL_KEY")) for test in tests}
+    key_locks = {key: threading.Lock() for key in keys.values()}
+    locks = {test: key_locks[keys[test]] for test in tests}
 
     def baseline_of(test, case):
         with locks[test]:
             if (test, case) not in baseline:
-                verdict, category, seconds = run_case(baseline_folder, test, case, 2)
+                source = "make test"
+                verdict, category, seconds = earlier_result(prebuilt, test, case) or (None, "", 0.0)
+                if verdict is None:
+                    source = "run"
+                    verdict, category, seconds = run_case(ROOT, baseline_build, test, case, 2, prebuilt=prebuilt)
                 baseline[(test, case)] = (verdict == "PASS", seconds)
                 state = "pass" if verdict == "PASS" else f"FAIL ({category or 'no result'})"
-                print(f"baseline {test} {case[0]}: {state}, {seconds:.0f} s", flush=True)
+                print(f"baseline {test} {case[0]}: {state}, {seconds:.0f} s ({source})", flush=True)
             return baseline[(test, case)]
 
     with ThreadPoolExecutor(jobs) as pool:
@@ -225,7 +272,7 @@ def main():
             if not passed:
                 return "baseline-fails", case[0]
             timeout = max(MIN_TIMEOUT, int(TIMEOUT_FACTOR * seconds))
-            verdict, category, _ = run_case(folder, test, case, 2, timeout, baseline_folder)
+            verdict, category, _ = run_case(folder, mutant_build, test, case, 2, timeout, prebuilt)
             if verdict is None:
                 outcomes.append("no-run")
             elif verdict == "FAIL" and category in KILLING:
