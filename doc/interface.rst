@@ -162,7 +162,9 @@ than four. At the start:
 2. If it was pushed with ``APPLY``, the pending copy becomes the channel's
    active configuration and the pending copy is free again. If
    ``CFG_THRESHOLD.LOAD`` is set in it, the adapted threshold is loaded from
-   ``CFG_THRESHOLD.VALUE``.
+   ``CFG_THRESHOLD.VALUE``, unless the frame fails the check of step 4: a
+   frame rejected with CONFIG loads nothing, and the updates from earlier
+   frames still apply to later ones.
 3. The active configuration, the ring registers, the descriptor and the
    channel's frame sequence number (a 32-bit count of the channel's frame
    starts since reset, from zero) are copied into the frame context
