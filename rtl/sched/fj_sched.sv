@@ -458,8 +458,14 @@ module fj_sched
   // -------------------------------------------------------------------------
   // Frame reports
 
+  // A channel's frames go to rate control in the order they started, so the
+  // newer context waits while the older one is still being walked or coded
   for (genvar f = 0; f < NumFrames; f++) begin : g_coded_pending
-    assign coded_pending[f] = frame_state_q[f] == CTX_CODING && blocks_left_q[f] == '0;
+    logic older_open;
+    assign older_open = newest_q[f/NumContexts] == context_t'(f % NumContexts) &&
+        frame_state_q[f^1] inside {CTX_STARTED, CTX_SETUP, CTX_ADMIT, CTX_CODING};
+    assign coded_pending[f] = frame_state_q[f] == CTX_CODING && blocks_left_q[f] == '0 &&
+        !older_open;
   end
 
   fj_rr_arb #(

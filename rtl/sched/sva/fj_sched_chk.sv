@@ -111,4 +111,36 @@ module fj_sched_chk
   ))
   else $error("%m: allocation answer without a request");
 
+  // Start stamps of the frame contexts, to check that a channel's frames go
+  // to rate control in the order they started
+  logic [             31:0]       start_count_q;
+  logic [2*NumChannels-1:0][31:0] stamp_q;
+  logic [2*NumChannels-1:0]       behind;
+  logic [2*NumChannels-1:0]       behind_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      start_count_q <= '0;
+    end else if (start_valid && start_ready) begin
+      start_count_q <= start_count_q + 1'b1;
+      stamp_q[{start_channel, start_context}] <= start_count_q;
+    end
+  end
+
+  // A frame is behind while the other context holds an older frame that has
+  // not gone to rate control yet
+  for (genvar f = 0; f < 2 * NumChannels; f++) begin : g_behind
+    assign behind[f] = frame_state_q[f^1] inside {CTX_STARTED, CTX_SETUP, CTX_ADMIT, CTX_CODING} &&
+        stamp_q[f^1] - stamp_q[f] > 32'h8000_0000;
+  end
+
+  always_ff @(posedge clk) behind_q <= behind;
+
+  for (genvar f = 0; f < 2 * NumChannels; f++) begin : g_coded_order
+    a_coded_in_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        frame_state_q[f] == CTX_CODING ##1 frame_state_q[f] == CTX_CODED |-> !behind_q[f])
+    else $error("%m: frame %0d went to rate control ahead of the older frame of its channel", f);
+  end
+
 endmodule
