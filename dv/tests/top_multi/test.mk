@@ -2,7 +2,7 @@
 # build: byte equality with the encoder model, ffmpeg, the codestream invariants, per-channel drops,
 # shadow changes, reset under traffic, isolation, dispatch shares and throughput. +short=1 runs the
 # short case alone; +irreversible=1 makes the throughput frames 9/7.
-TOP_MULTI_CPP := dv/tests/top_multi/top_multi.cpp dv/tests/top/lossy_cases.cpp $(TOP_BENCH_CPP)
+TOP_MULTI_CPP := dv/tests/top_multi/top_multi.cpp $(TOP_BENCH_CPP)
 TOP_MULTI_ARGS := +frames=dv/tests/cases/frames
 
 # Eight small frames at once, a reset with every channel busy, accesses in its first cycle, and
