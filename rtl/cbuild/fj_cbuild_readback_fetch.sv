@@ -33,6 +33,12 @@ module fj_cbuild_readback_fetch
 
   // Chunk lists
   logic     [    NumChunks-1:0]             free_q;
+  logic     [   FreeCountW-1:0]             free_count_q;
+  logic                                     above_floors;
+  // Chunks each channel lacks to its floor, one bit per missing chunk, for the checker
+  // verilator lint_off UNUSEDSIGNAL
+  logic     [    NumChunks-1:0]             floor_short;
+  // verilator lint_on UNUSEDSIGNAL
   logic     [ChannelChunks-1:0][ChunkW-1:0] list_q        [NumChannels];
   logic     [     ListPtrW-1:0]             alloc_ptr_q   [NumChannels];
   logic     [     ListPtrW-1:0]             write_ptr_q   [NumChannels];
@@ -90,10 +96,22 @@ module fj_cbuild_readback_fetch
   end
 
   // Chunk allocation, one per cycle, to a channel whose next burst lacks room
+  assign above_floors = free_count_q > FreeCountW'(FloorChunks * NumChannels);
+
+  always_comb begin
+    floor_short = '0;
+    for (int c = 0; c < NumChannels; c++) begin
+      for (int k = 0; k < FloorChunks; k++) begin
+        floor_short[c*FloorChunks+k] = alloc_ptr_q[c] - read_ptr_q[c] <= ListPtrW'(k);
+      end
+    end
+  end
+
   always_comb begin
     for (int c = 0; c < NumChannels; c++) begin
       alloc_need[c] = burst_pending[c] && reserved_q[c] < ReservedW'(burst_beats[c]) &&
-          alloc_ptr_q[c] - read_ptr_q[c] < ListPtrW'(ChannelChunks);
+          alloc_ptr_q[c] - read_ptr_q[c] < ListPtrW'(ChannelChunks) &&
+          (alloc_ptr_q[c] - read_ptr_q[c] < ListPtrW'(FloorChunks) || above_floors);
     end
   end
 
@@ -242,6 +260,7 @@ module fj_cbuild_readback_fetch
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       free_q <= '1;
+      free_count_q <= FreeCountW'(NumChunks);
       for (int c = 0; c < NumChannels; c++) begin
         alloc_ptr_q[c]    <= '0;
         write_ptr_q[c]    <= '0;
@@ -252,6 +271,8 @@ module fj_cbuild_readback_fetch
         avail_q[c]        <= '0;
       end
     end else begin
+      free_count_q <= free_count_q + FreeCountW'(chunk_done) -
+          FreeCountW'(alloc_valid && free_found);
       for (int i = 0; i < NumChunks; i++) begin
         if (alloc_valid && free_found && free_index == ChunkW'(i)) free_q[i] <= 1'b0;
         if (chunk_done &&

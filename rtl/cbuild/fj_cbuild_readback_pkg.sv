@@ -10,16 +10,20 @@ package fj_cbuild_readback_pkg;
   localparam int unsigned GrantCountW = 2;
   localparam int unsigned PrepStages = 3;
 
-  // Prefetch buffer: 64 chunks of eight beats (8 KiB), at most 8 chunks per
-  // channel. The quota times the channel count must not exceed the pool:
-  // with a larger quota, channels that are not being filled can hold every
-  // chunk while both fill ports wait for a burst that gets none.
+  // Prefetch buffer: 64 chunks of eight beats (8 KiB), at most 16 chunks per
+  // channel, so one channel alone keeps 2 KiB in flight. Every channel may
+  // always take FloorChunks, enough for its longest burst, and a channel
+  // above that takes a chunk only while more than the sum of the floors is
+  // free. Without the floor, channels that are not being filled can hold
+  // every chunk while both fill ports wait for a burst that gets none.
   localparam int unsigned ChunkBeats = 8;
   localparam int unsigned ChunkBeatW = 3;
   localparam int unsigned NumChunks = 64;
   localparam int unsigned ChunkW = 6;
-  localparam int unsigned ChannelChunks = NumChunks / NumChannels;
-  localparam int unsigned ChannelChunkW = $clog2(ChannelChunks);
+  localparam int unsigned ChannelChunks = 16;
+  localparam int unsigned ChannelChunkW = 4;
+  localparam int unsigned FloorChunks = 3;
+  localparam int unsigned FreeCountW = ChunkW + 1;
   localparam int unsigned PrefetchBeats = NumChunks * ChunkBeats;
   localparam int unsigned PrefetchAddrW = ChunkW + ChunkBeatW;
   localparam int unsigned ChannelBeatW = ChannelChunkW + ChunkBeatW + 1;

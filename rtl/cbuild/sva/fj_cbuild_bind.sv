@@ -146,3 +146,11 @@ bind fj_cbuild_slots fj_cbuild_slots_chk u_slots_chk (
     .read_slot  (read_slot),
     .read_addr  (read_addr)
 );
+
+bind fj_cbuild_readback_fetch fj_cbuild_readback_fetch_chk u_fetch_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .free       (free_q),
+    .free_count (free_count_q),
+    .floor_short(floor_short)
+);
