@@ -4,8 +4,10 @@
 // pair issues one slot that finishes the four lifting steps 1 to 4 samples
 // behind it and leaves the low sample 4 and the high sample 3 behind its
 // even sample. After a line's last pair two flush slots (and the odd start's
-// last even sample) run on mirrored neighbours, in the idle decision slots
-// that the column stage leaves after every 9/7 line.
+// last even sample) run on mirrored neighbours. A line's first pair issues no
+// slot, and the slot after it uses only the first two steps, so the next line
+// starts while the last one flushes. Its first slot shares a slot with the
+// second flush slot, which uses only the last two steps.
 module fj_dwt_horz97
   import fj_pkg::*;
   import fj_dwt_pkg::*;
@@ -61,6 +63,7 @@ module fj_dwt_horz97
     logic       pass;
     sample_t    pass_sample;
     logic       tile_end;
+    logic       clip_front;
     line_tag_t  tag;
   } slot_t;
 
@@ -82,21 +85,36 @@ module fj_dwt_horz97
   logic      [           1:0] pending_q;
   logic                       tail_q;
   logic                       even_only_q;
+  // Read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                       first_slot_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Second flush slot of the line before
+  logic                       drain_valid_q;
+  line_tag_t                  drain_tag_q;
+  position_t                  drain_at_q;
+  logic                       drain_even_only_q;
 
   // Slot issue
   slot_t                      slot;
   logic                       slot_valid;
+  logic                       pass_beat;
+  logic                       pair_beat;
+  logic                       line_slot;
+  logic                       line_flush;
+  logic                       drain_slot;
+  logic                       drain_load;
   sample_t                    pair_even;
   sample_t                    pair_odd;
   logic                       pair_odd_valid;
   position_t                  position;
-  logic      [           1:0] flush_index;
   logic                       even_only;
   logic                       last_pair;
   logic                       needs_tail;
 
   // Pipeline
-  slot_t                      stage_q        [SlotStages];
+  slot_t                      stage_q           [SlotStages];
   logic      [SlotStages-1:0] valid_q;
   sample_t                    even_q;
   sample_t                    prev_even_s1_q;
@@ -184,19 +202,55 @@ module fj_dwt_horz97
   end
 
   // Flush slots are numbered 1 and 2 after the last pair. On an odd start the
-  // line's last even sample gets a pair slot of its own before them.
+  // line's last even sample gets a pair slot of its own before them. The
+  // first pair of a line only loads the pair registers, because its slot
+  // would compute targets before the line start alone.
+  function automatic slot_t line_control(position_t at, logic [1:0] flush_index, logic ends_even);
+    slot_t control;
+    control = '0;
+    control.mirror_a = {flush_index != '0, at < position_t'(2)};
+    control.mirror_b = {
+      flush_index == 2'd2 || flush_index == 2'd1 && ends_even, at < position_t'(3)
+    };
+    control.mirror_c = {flush_index == 2'd2, at < position_t'(4)};
+    control.mirror_d = {flush_index == 2'd2 && ends_even, at < position_t'(5)};
+    control.low_valid = at >= position_t'(4);
+    control.high_valid = at >= position_t'(3) && !(flush_index == 2'd2 && ends_even);
+    // The last low sample leaves with the last flush slot, the last high
+    // sample one slot earlier when the line ends on an even coordinate
+    control.low_row_end = flush_index == 2'd2;
+    control.high_row_end = flush_index == 2'd2 && !ends_even || flush_index == 2'd1 && ends_even;
+    return control;
+  endfunction
+
+  assign pass_beat  = beat_valid && beat.first && beat.last && !beat.b_valid;
+  assign pair_beat  = beat_valid && !beat.first;
+  assign line_flush = !end_valid_q && !pair_beat && !pass_beat && pending_q != '0;
+  assign line_slot  = !end_valid_q && pair_beat || line_flush;
+  assign drain_slot = !end_valid_q && !pass_beat && drain_valid_q;
+  assign drain_load = line_flush && !tail_q;
+
   always_comb begin
-    slot        = '0;
-    slot_valid  = 1'b0;
-    flush_index = '0;
-    even_only   = 1'b0;
+    automatic slot_t line_part;
+    automatic slot_t drain_part;
+    slot       = '0;
+    slot_valid = 1'b0;
+    even_only  = 1'b0;
+    drain_part = line_control(drain_at_q, 2'd2, drain_even_only_q);
+
+    if (pair_beat) begin
+      even_only = last_pair && !pair_odd_valid;
+      line_part = line_control(position_q, 2'd0, even_only);
+    end else begin
+      line_part = line_control(position_q, tail_q ? 2'd0 : 2'd1, even_only_q);
+    end
 
     if (end_valid_q) begin
       // The token's own tags, since no line may have come before it
       slot_valid    = 1'b1;
       slot.tile_end = 1'b1;
       slot.tag      = second_q.tag;
-    end else if (beat_valid && beat.first && beat.last && !beat.b_valid) begin
+    end else if (pass_beat) begin
       // One-sample line: the low band keeps it, the high band doubles it
       slot_valid        = 1'b1;
       slot.pass         = 1'b1;
@@ -206,49 +260,56 @@ module fj_dwt_horz97
       slot.low_row_end  = 1'b1;
       slot.high_row_end = 1'b1;
       slot.tag          = beat.tag;
-    end else if (beat_valid) begin
+    end else if (drain_slot) begin
+      // The first two steps belong to the line's first slot, if one runs
+      // alongside, and their saturation is not the drained line's
       slot_valid = 1'b1;
-      slot.tag   = beat.tag;
-      even_only  = last_pair && !pair_odd_valid;
-    end else if (pending_q != '0) begin
-      slot_valid  = 1'b1;
-      slot.tag    = line_q;
-      flush_index = tail_q ? 2'd0 : 2'd3 - pending_q;
-      even_only   = even_only_q;
-    end
-
-    if (slot_valid && !slot.tile_end && !slot.pass) begin
-      automatic position_t at = beat_valid ? position : position_q;
-      slot.mirror_a = {flush_index != '0, at < position_t'(2)};
-      slot.mirror_b = {
-        flush_index == 2'd2 || flush_index == 2'd1 && even_only, at < position_t'(3)
-      };
-      slot.mirror_c = {flush_index == 2'd2, at < position_t'(4)};
-      slot.mirror_d = {flush_index == 2'd2 && even_only, at < position_t'(5)};
-      slot.low_valid = at >= position_t'(4);
-      slot.high_valid = at >= position_t'(3) && !(flush_index == 2'd2 && even_only);
-      // The last low sample leaves with the last flush slot, the last high
-      // sample one slot earlier when the line ends on an even coordinate
-      slot.low_row_end = flush_index == 2'd2;
-      slot.high_row_end = flush_index == 2'd2 && !even_only || flush_index == 2'd1 && even_only;
+      slot       = drain_part;
+      slot.tag   = drain_tag_q;
+      if (line_slot) begin
+        slot.mirror_a = line_part.mirror_a;
+        slot.mirror_b = line_part.mirror_b;
+      end
+    end else if (line_slot) begin
+      slot_valid      = 1'b1;
+      slot            = line_part;
+      slot.tag        = pair_beat ? beat.tag : line_q;
+      slot.clip_front = 1'b1;
     end
   end
 
   // Line state
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pending_q   <= '0;
-      tail_q      <= 1'b0;
-      even_only_q <= 1'b0;
-    end else if (!end_valid_q && beat_valid) begin
-      if (beat.last && !(beat.first && !beat.b_valid)) begin
-        pending_q   <= needs_tail ? 2'd3 : 2'd2;
-        tail_q      <= needs_tail;
-        even_only_q <= needs_tail || !pair_odd_valid;
+      pending_q     <= '0;
+      tail_q        <= 1'b0;
+      even_only_q   <= 1'b0;
+      first_slot_q  <= 1'b0;
+      drain_valid_q <= 1'b0;
+    end else begin
+      if (!end_valid_q && beat_valid && !pass_beat) begin
+        first_slot_q <= beat.first;
+        pending_q    <= '0;
+        if (beat.last) begin
+          pending_q   <= needs_tail ? 2'd2 : 2'd1;
+          tail_q      <= needs_tail;
+          even_only_q <= needs_tail || !pair_odd_valid;
+        end
+      end else if (line_flush) begin
+        first_slot_q <= 1'b0;
+        pending_q    <= pending_q - 1'b1;
+        tail_q       <= 1'b0;
       end
-    end else if (!end_valid_q && pending_q != '0) begin
-      pending_q <= pending_q - 1'b1;
-      tail_q    <= 1'b0;
+      if (drain_load) drain_valid_q <= 1'b1;
+      else if (drain_slot) drain_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (drain_load) begin
+      drain_tag_q       <= line_q;
+      drain_at_q        <= position_q + position_t'(2);
+      drain_even_only_q <= even_only_q;
     end
   end
 
@@ -259,7 +320,7 @@ module fj_dwt_horz97
       position_q  <= position + position_t'(2);
       prev_even_q <= pair_even;
       prev_odd_q  <= pair_odd;
-    end else if (!end_valid_q && pending_q != '0) begin
+    end else if (line_flush) begin
       position_q  <= position_q + position_t'(2);
       prev_even_q <= carry_q;
       prev_odd_q  <= carry_q;
@@ -277,7 +338,7 @@ module fj_dwt_horz97
   always_ff @(posedge clk) begin
     if (slot_valid) begin
       stage_q[0]     <= slot;
-      even_q         <= !end_valid_q && beat_valid ? pair_even : carry_q;
+      even_q         <= pair_beat ? pair_even : carry_q;
       prev_even_s1_q <= prev_even_q;
       prev_odd_s1_q  <= prev_odd_q;
     end
@@ -440,8 +501,8 @@ module fj_dwt_horz97
     end else begin
       clip_q[0] <= 1'b0;
       for (int i = 1; i < SlotStages; i++) clip_q[i] <= clip_q[i-1];
-      clip_q[StepStages+1]   <= clip_q[StepStages] | clip_a;
-      clip_q[2*StepStages+1] <= clip_q[2*StepStages] | clip_b;
+      clip_q[StepStages+1]   <= clip_q[StepStages] | clip_a && stage_q[StepStages].clip_front;
+      clip_q[2*StepStages+1] <= clip_q[2*StepStages] | clip_b && stage_q[2*StepStages].clip_front;
       clip_q[3*StepStages+1] <= clip_q[3*StepStages] | clip_c;
       clip_q[4*StepStages+1] <= clip_q[4*StepStages] | clip_d;
     end

@@ -3,6 +3,8 @@
 // its canonical signed digits, which a carry-save tree reduces to two words in
 // the first stage. The carry-propagate add is split at the rounding point over
 // the second and third stages, so no stage holds more than a 26-bit carry chain.
+// In the third stage the bits above the result's sign are added for both
+// carries in, so the saturation test waits only for the carry out of the rest.
 module fj_dwt_lift
   import fj_pkg::*;
   import fj_dwt_pkg::*;
@@ -19,6 +21,8 @@ module fj_dwt_lift
 
   localparam int unsigned DigitSpan = 26;
   localparam int unsigned HighW = LiftProductW - LiftFracW;
+  localparam int unsigned KeepW = SampleW - 1;
+  localparam int unsigned TopW = HighW - KeepW;
 
   typedef logic [LiftProductW-1:0] wide_t;
 
@@ -70,18 +74,26 @@ module fj_dwt_lift
   // Each negated term is an inverted shift, and its +1 joins the rounding constant
   localparam longint Constant = (longint'(1) << (LiftFracW - 1)) + 2 * negatives(Magnitude, Sign);
 
-  wide_t                   terms        [Terms];
-  wide_t                   sum_word;
-  wide_t                   carry_word;
-  wide_t                   sum_q;
-  wide_t                   carry_q;
-  logic                    low_carry;
-  logic                    low_carry_q;
-  logic  [      HighW-1:0] sum_high_q;
-  logic  [      HighW-1:0] carry_high_q;
-  logic  [      HighW-1:0] total;
-  logic  [  LiftFracW-1:0] low_unused;
-  logic  [HighW-SampleW:0] top_q;
+  wide_t                 terms         [Terms];
+  wide_t                 sum_word;
+  wide_t                 carry_word;
+  wide_t                 sum_q;
+  wide_t                 carry_q;
+  logic                  low_carry;
+  logic                  low_carry_q;
+  logic  [    HighW-1:0] sum_high_q;
+  logic  [    HighW-1:0] carry_high_q;
+  logic  [    KeepW-1:0] keep;
+  logic                  keep_carry;
+  logic  [     TopW-1:0] top_plain;
+  logic  [     TopW-1:0] top_carried;
+  logic  [     TopW-1:0] top;
+  logic                  over_plain;
+  logic                  over_carried;
+  logic                  under_plain;
+  logic                  under_carried;
+  logic  [LiftFracW-1:0] low_unused;
+  logic  [     TopW-1:0] top_q;
 
   // Shift-add terms of prev and next, the base and the constant
   for (genvar i = 0; i < DigitSpan; i++) begin : g_digit
@@ -140,17 +152,25 @@ module fj_dwt_lift
   end
 
   // High half and saturation
-  assign total = sum_high_q + carry_high_q + HighW'(low_carry_q);
+  assign {keep_carry, keep} = (KeepW + 1)'(sum_high_q[KeepW-1:0]) +
+      (KeepW + 1)'(carry_high_q[KeepW-1:0]) + (KeepW + 1)'(low_carry_q);
+  assign top_plain = sum_high_q[HighW-1:KeepW] + carry_high_q[HighW-1:KeepW];
+  assign top_carried = top_plain + 1'b1;
+  assign over_plain = !top_plain[TopW-1] && top_plain[TopW-2:0] != '0;
+  assign over_carried = !top_carried[TopW-1] && top_carried[TopW-2:0] != '0;
+  assign under_plain = top_plain[TopW-1] && top_plain[TopW-2:0] != '1;
+  assign under_carried = top_carried[TopW-1] && top_carried[TopW-2:0] != '1;
+  assign top = keep_carry ? top_carried : top_plain;
 
   always_ff @(posedge clk) begin
-    if (!total[HighW-1] && total[HighW-2:SampleW-1] != '0) begin
+    if (keep_carry ? over_carried : over_plain) begin
       result <= sample_t'({1'b0, {(SampleW - 1) {1'b1}}});
-    end else if (total[HighW-1] && total[HighW-2:SampleW-1] != '1) begin
+    end else if (keep_carry ? under_carried : under_plain) begin
       result <= sample_t'({1'b1, {(SampleW - 1) {1'b0}}});
     end else begin
-      result <= total[SampleW-1:0];
+      result <= {top[0], keep};
     end
-    top_q <= total[HighW-1:SampleW-1];
+    top_q <= top;
   end
 
   // The saturation flag is decoded from the registered top bits, so that it

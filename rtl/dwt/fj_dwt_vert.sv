@@ -129,6 +129,8 @@ module fj_dwt_vert
   addr_t                            write_hist_addr_q  [    HazardDepth];
   logic           [            1:0] flush_line_q;
   logic           [            1:0] gap_q;
+  logic           [            1:0] settle_q;
+  logic                             solo;
   logic           [            5:0] drain_q;
   logic           [            4:0] busy53_q;
   logic           [   ReserveW-1:0] reserve_q;
@@ -269,7 +271,8 @@ module fj_dwt_vert
   assign filter97 = desc.filter == FILTER_97;
   assign allow = filter97 ? (ROOM_W + 2)'(out_room) >= (ROOM_W + 2)'(reserve_q) +
       (ROOM_W + 2)'(busy53_q != '0 ? 22 : 2) : out_allow && drain_q == '0;
-  assign decide = rst_n && !phase_q && desc_valid && allow && gap_q == '0;
+  assign solo = mode_q == MODE_END || geom.width == TileWidthW'(1);
+  assign decide = rst_n && !phase_q && desc_valid && allow && gap_q == '0 && !(solo && settle_q != '0);
   assign comp = mode_q == MODE_FLUSH ? flush_comp_q : word_first_q.component;
   assign geom = desc.comp[component_slot(comp)];
   assign line_k = line_count_q[comp];
@@ -545,20 +548,29 @@ module fj_dwt_vert
     end
   end
 
-  // Pacing. A 9/7 line that leaves the level is followed by two idle decision
-  // slots, in which the row stage flushes the line's last pairs.
+  // Pacing. The row stage flushes a 9/7 line's last pairs under the next
+  // line's first word, except after an odd-start line that ends on a full
+  // word, which needs one idle decision slot. A tile-end token or a
+  // one-sample line has the row stage's slot to itself, so it waits two idle
+  // decision slots after a 9/7 line.
   assign weight = issue && filter97 && decided.emit ? 2'd1 + 2'(decided.tag.line_last) : 2'd0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       gap_q     <= '0;
+      settle_q  <= '0;
       drain_q   <= '0;
       busy53_q  <= '0;
       reserve_q <= '0;
       for (int i = 0; i < RELEASE_97; i++) release_q[i] <= '0;
     end else begin
-      if (issue && filter97 && decided.emit && decided.tag.line_last) gap_q <= 2'd2;
-      else if (!phase_q && gap_q != '0) gap_q <= gap_q - 1'b1;
+      if (issue && filter97 && decided.emit && decided.tag.line_last) begin
+        gap_q    <= decided.tag.x_odd && decided.tag.fill == 2'd3 ? 2'd1 : 2'd0;
+        settle_q <= 2'd2;
+      end else if (!phase_q) begin
+        if (gap_q != '0) gap_q <= gap_q - 1'b1;
+        if (settle_q != '0) settle_q <= settle_q - 1'b1;
+      end
       if (issue && filter97) drain_q <= 6'(DRAIN_97);
       else if (drain_q != '0) drain_q <= drain_q - 1'b1;
       if (issue && !filter97) busy53_q <= 5'd20;

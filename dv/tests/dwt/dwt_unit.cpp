@@ -920,10 +920,43 @@ int main(int argc, char** argv) {
 
   sim.reset(10);
 
-  // +short=1: two small tiles, then one reset in mid-tile and a tile from the first
-  // cycle after it
+  // +line_cost=1: intake cost per line on tiles at the origin, where every line is whole words. The 64-
+  // and 128-wide tiles must take at least 1.9 samples per cycle. The short run leaves out the 1024-wide
+  // tiles.
+  uint64_t line_cost = 0;
+  sim.plusarg("line_cost", line_cost);
   uint64_t short_run = 0;
   sim.plusarg("short", short_run);
+  if (line_cost) {
+    for (const Filter filter : {kFilter53, kFilter97}) {
+      for (const int64_t width : {32, 64, 128, 1024}) {
+        if (short_run && width > 128) continue;
+        traffic(0.0, 0.0, 0.0, 0.0);
+        source.traffic.wait_for_accept = false;
+        TileSpec spec;
+        spec.width = width;
+        spec.height = 64;
+        spec.levels = 5;
+        spec.bits = 10;
+        spec.filter = filter;
+        const TilePtr tile = make_tile(spec, rng);
+        const char* name = filter == kFilter97 ? "9/7" : "5/3";
+        if (!bench.run({tile}, "line cost")) continue;
+        const uint64_t span = tile->last_sample_cycle - tile->first_sample_cycle + 1;
+        const uint64_t busy = (tile->samples + 1) / 2;
+        const double rate = double(tile->samples) / double(span);
+        std::printf("dwt rate: %" PRId64 "-wide mono %s: %.3f samples per cycle, %.2f idle intake cycles per line\n",
+                    width, name, rate, double(span - busy) / double(spec.height));
+        if ((width == 64 || width == 128) && rate < 1.9)
+          sim.error("dwt rate: %" PRId64 "-wide mono %s takes %.3f samples per cycle, below 1.9", width, name, rate);
+      }
+    }
+    report();
+    return sim.finish();
+  }
+
+  // +short=1: two small tiles, then one reset in mid-tile and a tile from the first
+  // cycle after it
   if (short_run) {
     traffic(0.1, 0.1, 0.2, 0.1);
     std::vector<TilePtr> tiles;
@@ -1174,6 +1207,7 @@ int main(int argc, char** argv) {
     spec.filter = kFilter97;
     measure(spec, "1024-wide mono 9/7");
   }
+
 
   report();
   return sim.finish();

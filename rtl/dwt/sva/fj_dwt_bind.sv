@@ -52,11 +52,16 @@ bind fj_dwt_level fj_dwt_level_chk u_level_chk (
 );
 
 bind fj_dwt_horz97 fj_dwt_horz97_chk u_horz97_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .beat_valid(beat_valid),
-    .end_valid (end_valid_q),
-    .pending   (pending_q)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .beat_valid (beat_valid),
+    .beat_first (beat.first),
+    .pass_beat  (pass_beat),
+    .end_valid  (end_valid_q),
+    .pending    (pending_q),
+    .first_slot (first_slot_q),
+    .drain_valid(drain_valid_q),
+    .line_slot  (line_slot)
 );
 
 bind fj_dwt_vert fj_dwt_vert_chk u_vert_chk (
