@@ -216,6 +216,10 @@ prefix of its passes. At job end the coder gets coded-area space from
 fj_sched, writes the passes and its part of the block record, and reports the
 job done only once every write response has returned. Rate control reads
 records only after that, because AXI never orders a read behind a write.
+fj_t1 holds two job banks, so the next job is taken, prepared and fetched
+while the current one scans, and fj_mq seals a finished job into a second
+copy so that its engines take the next job while the drain writes the last
+one out.
 
 Rate control and output
 -----------------------
@@ -227,8 +231,16 @@ Every cost it counts is an upper bound, so no codestream exceeds its budget.
 It reports the coded and final sizes to fj_rdest, which moves the channel's
 threshold for frame n + 2.
 
-fj_t2 walks each tile's packets in the progression order, builds the tag
-trees and packet headers and copies the block data from the coded area.
+fj_t2 lays out each tile's precinct grids when the tile starts and takes its
+packets phase by phase in the progression order. Each resolution and
+component gives its precincts in raster order. The layer-first orders drain
+them in turn, and the position orders pick the precinct with the lowest
+reference-grid position, one candidate per cycle. A short pipeline clips each
+precinct to its subbands and gives the first block and block grid of each
+precinct band. fj_t2 then builds the tag trees and packet headers and copies
+the block data from the coded area. With ``TILE_PARTS`` set it marks the
+start of each later tile-part, and fj_out closes the tile-part before it and
+writes the next SOT.
 fj_out writes the main header when packet building starts the frame, then the
 tile-parts and EOC, and commits the frame to the output ring only when every
 write response is in. A frame that would fill the ring is dropped without

@@ -6,8 +6,9 @@ started, and reviewed again later by reading the plan and the requirements.
 Each row below is a case that broke the plan, the fix that the architecture
 and the interface specification now carry, and the test or run that covers it.
 A test that has not landed yet is marked so. The cases of the second review
-are numbered R1 to R6, and those of the code review of the landed block path
-C1 to C6.
+are numbered R1 to R6, those of the code review of the landed block path
+C1 to C6, and the faults that the irreversible path's model and the top-level
+tests found in the specification and the RTL D1 to D9.
 
 .. list-table::
    :header-rows: 1
@@ -249,9 +250,12 @@ C1 to C6.
        P, and every job must reach 90% of that rate. The pass FIFOs are not
        pooled, because no job was found whose scan stalls on FIFO depth.
      - ``coder_throughput`` checks every job against 90% of its bound
-       (lossless 99.3%, top three planes 94.8%, 10:1 mix 98.2%).
-       ``coder_gap`` measures the start of the next job, 51 cycles at most
-       against 16, and fails (see the known issues).
+       (lossless 99.3%, top three planes 95.1%, 10:1 mix 98.3%). A coder
+       takes its next job while the last one drains (two job banks in fj_t1,
+       a sealed copy of the finished job in fj_mq): ``coder_gap`` measures
+       the start of the next job at 2.8 cycles on average and 5 at most
+       against 16, and ``coder_gap_shapes`` at 4 and 7 at most for jobs taken
+       in time.
    * - C3
      - A 24-page coder buffer. fj_mq dropped the highest open pass while
        higher passes had already ended and were kept, so the block kept
@@ -289,3 +293,85 @@ C1 to C6.
      - low
      - Each array is sized to its index range or the index is clamped.
      - ``make elab`` gives no such warning.
+   * - D1
+     - Pass selection stopped at the first plane below the threshold. A plane
+       with ``d[p]`` below 1, or one low plane in the middle of a block, ended
+       the selection although the planes below it had high slopes, which
+       cost 10 to 40 dB at 10:1 (step_128x96 at one threshold step: 41.6 dB
+       against 81.1 dB).
+     - high
+     - A layer takes the planes down to the lowest plane whose slope reaches
+       its threshold (Pass selection).
+     - ``encoder_selftest`` (a 2x2 block with ``d[p]`` of -16 in its middle
+       plane), ``rdest_unit`` (notch blocks), ``top_lossy`` seed 6.
+   * - D2
+     - The coders code one plane below the last layer's selection, and
+       trimming counted and kept its passes, but the last layer sent only the
+       selected count, so a frame driven to its budget filled 71 to 87% of it.
+     - high
+     - After the last layer a block has sent its kept count (Packets).
+     - ``encoder_selftest`` (sent equals kept after the last layer),
+       ``t2_unit`` (last-layer counts below the coded pass count).
+   * - D3
+     - The first group of the cut bin that did not fit ended the visit for the
+       whole frame, so later blocks with small groups stayed out and the fill
+       fell short.
+     - medium
+     - A group that fails is skipped and the visit goes on; a block still
+       stops at its first skipped group (Rate control, step 3).
+     - ``encoder_selftest`` (directed case and outcome checks on 20,000
+       random frames per seed), ``rate_unit``.
+   * - D4
+     - The threshold update added half of ``L(C) - L(B + B / 32)``, and the
+       coded size moves much less than an octave per octave of threshold, so
+       from the reset value the threshold had not settled after 24 frames at
+       10:1 on several test frames.
+     - medium
+     - The update adds the whole difference; in the model it settles in 4 to
+       16 frames on six of eight frames and does not oscillate where the half
+       step had not arrived.
+     - ``encoder_selftest`` (hand-worked updates, the two-frame lag,
+       saturation and load), ``rdest_unit``.
+   * - D5
+     - fj_rate left out of the final size the cost of a frame's last group
+       when that group was kept from the cut bin in the last cycle of the
+       second record read.
+     - medium
+     - The kept units are taken one cycle after the read ends.
+     - ``rate_unit``.
+   * - D6
+     - A 9/7 flush or token operation in fj_dwt lifted the word in its input
+       register, which could be the next tile's first sample, and raised CLIP
+       for the previous tile's channel.
+     - medium
+     - The sample of a non-data 9/7 operation is zero.
+     - ``dwt_unit``, 9/7 saturation group.
+   * - D7
+     - fj_t1 could insert padding columns between the next job's columns
+       once jobs overlapped, which gave wrong contexts.
+     - high
+     - Stripe columns enter the scan back to back, asserted by
+       ``fj_t1_scan_chk``.
+     - ``coder_job_overlap``.
+   * - D8
+     - Eight channels with three small frames each. fj_sched reported a frame
+       to rate control as soon as its last block was coded, so a channel's
+       newer frame could be decided and completed before its older one, and
+       its threshold feedback arrived first.
+     - high
+     - A frame goes to rate control only when its channel's other frame
+       context holds no older frame that is still being admitted or coded.
+     - ``fj_sched_chk`` ``a_coded_in_order`` (its own start stamps),
+       ``multi_short`` with ``+depth=3``.
+   * - D9
+     - Eight channels busy with drops. The read-back prefetch pool has 64
+       chunks and a channel may hold 16, so channels that were not being
+       filled held every chunk while both fill ports waited for a burst that
+       got none, and the whole block stopped. Four channels cannot reach it.
+     - high
+     - Every channel may always take three chunks, enough for its longest
+       burst, and a channel above that takes a chunk only while more than
+       the sum of the floors is free.
+     - ``fj_cbuild_readback_fetch_chk`` (free count and floors).
+       ``multi_drops`` seed 1 now runs to its end with every drop right; it
+       still fails on tile-part frames (see the known issues).

@@ -14,29 +14,32 @@ Features not built
 
    * - Missing
      - Reason
-   * - Irreversible quantizer, ICT at the top level, subband weights
-     - fj_dwt has the 9/7 lifting, but fj_cbuild has only the reversible
-       quantizer and fj_rdest sets every subband weight to zero, so a 9/7
-       frame is coded from unscaled fixed-point coefficients and does not
-       match the model. The quantizer's frame-context reader in fj_top is
-       tied idle until the step sizes are read.
-   * - Precincts below the default size
-     - fj_t2 builds packets for one precinct per resolution only, so a frame
-       with a precinct exponent below 15 is refused with CONFIG. fj_rate and
-       the model already handle smaller precincts.
-   * - Tile-parts other than one per tile
-     - fj_out writes one tile-part per tile (TPsot 0, TNsot 1).
+   * - Precincts below the default size at the block level
+     - fj_t2 builds packets for small precincts in every order, 4:2:2
+       included (``t2_unit``), and fj_rate's geometry agrees. fj_cbuild's
+       spill geometry and read-back and fj_sched's block count still use the
+       fixed 64 or 32 grid in subband raster order, without the clipping of
+       code-blocks to precincts, so the block refuses a precinct exponent
+       below 15 with CONFIG.
    * - CLIP in the completion entry
-     - No unit tracks clipping per frame, so the completion's ``CLIP`` bit is
-       always 0. fj_cbuild still raises the sticky ``CLIP`` event. A 9/7
-       saturation in fj_dwt is counted by its checker but raises no event,
-       because fj_dwt has no event port.
+     - fj_cbuild raises the sticky ``CLIP`` event for a quantizer clip and
+       fj_dwt for a 9/7 saturation, but fj_rate and fj_sched send clip 0 with
+       the decision and with a CONFIG completion, so ``COMPL_STATUS.CLIP`` is
+       always 0. ``top_lossy_targets`` seed 1 fails on it.
    * - AXI status after a failed second record read in fj_rate
      - fj_rate has already sent the frame's decision as OK when its second
        read of the records fails. It then keeps no pass of the remaining
        blocks, so the codestream stays within budget, and pulses the poison
        report, but the completion says OK. Reporting AXI needs an error flag
        on ``block_keep_t`` that fj_t2 turns into a FRAME_END with AXI.
+   * - Overlap of a coder's jobs at the top level
+     - A coder can take its next job while the last one drains
+       (``coder_gap``), but fj_sched dispatches a coder's next job only after
+       that coder's done report, so the overlap is unused in fj_top.
+   * - Coder buffer overflow in the model
+     - The specification gives no coder buffer size, so the model does not
+       model ``CODER_OVERFLOW``. The top-level tests only check that no
+       frame overflows.
 
 Failing tests
 -------------
@@ -47,11 +50,22 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``coder_gap``
-     - A coder starts its next job 25 cycles on average and 51 at most after
-       the last coefficient of the previous one, against a bound of 16. The
-       fetch and scan pipeline restarts for every job, and fj_mq takes the
-       next job only after the previous job's drain and record writes.
+   * - ``top_lossy_targets`` (outside CI)
+     - Seed 1: ``COMPL_STATUS.CLIP`` is 0 for a frame whose quantizer clipped
+       706 coefficients (see CLIP above). Seed 2 misses the fill and quality
+       targets (see below).
+   * - ``multi_drops`` (outside CI)
+     - Seed 1 runs to its end with every drop right (18 good frames, 4
+       dropped, no stall), but frames with ``TILE_PARTS`` set differ from the
+       model: in RLCP and RPCL the block writes fewer tile-parts than the
+       model (8419 bytes against 8461 and 256 against 270, 14 bytes per
+       missing tile-part), and a trimmed LRCP frame with four tile-parts is
+       one byte longer (2032 against 2031). The unit tests of fj_t2, fj_out
+       and fj_rate pass, so the fault lies in what the units see at the top
+       level or in how the model counts tile-parts; it has not been found.
+   * - ``perf_lossy4`` (outside CI)
+     - Four 9/7 channels reach 1.450 input samples per cycle against 1.75
+       (see the throughput target below).
 
 Targets and checks not met or not run
 -------------------------------------
@@ -63,40 +77,73 @@ Targets and checks not met or not run
    * - Target or check
      - State
    * - throughput target (1.75 input samples per cycle, four channels, 9/7)
-     - Not measured. The irreversible path is incomplete and the top-level
-       tests run one channel. On lossless frames of one channel the block
-       reaches 0.43 to 0.55 input samples per cycle (``top_lossless`` seeds
-       2, 4 and 5, from the first descriptor to the last completion), which
-       says little about the target's configuration.
+     - Missed. On four channels of 128x96 9/7 frames with ICT, five levels,
+       64x64 blocks and 10:1 budgets the block reaches 1.450 input samples
+       per cycle with two frames per channel (``make test-full
+       TESTS=perf_lossy4``), and 1.676 with four frames per channel and a
+       common slot cap of 8 after the change to the 9/7 row stage. The front
+       end limits it: ingest is busy 73 to 84% of the run, and fj_dwt holds
+       its input 8.6% of the run, because level 1's FIFOs to the merge take
+       bursts of only 12 entries (1.3 to 4.9 intake cycles lost per line from
+       64 to 1024 wide, ``dwt_rate``) and level 1 stops its input while it
+       flushes at each tile end. The last tile's coding, rate decision,
+       packets and output add 7 to 16% at the end of a run. Coders (all six
+       busy together in at most 12% of cycles), DRAM (reads under 50%, writes
+       under 26% of beats) and the back end are not saturated. Larger FIFOs
+       need ``fj_fifo`` to stop padding its flop array to a power of two. One
+       channel alone reaches 0.853 (``perf_lossless1``), because fj_sched
+       keys coded-area entries by channel and tile index, so a channel's next
+       single-tile frame is admitted only after the previous tile is coded,
+       and the reset value of ``CFG_SCHED.COMMON_CAP`` (0) leaves a channel
+       its two reserved slots only.
+   * - fairness target at the top level
+     - Not measured. ``multi_fairness`` was stopped before its end on an
+       earlier build. The dispatch share target is met at the unit level
+       (``sched_fairness``: worst 3.06% off).
    * - rate and quality targets
-     - Not measured, for the same reason. Trimming runs and matches the model
-       at the unit level (``rate_unit``) and at the top level
-       (``top_trim``).
-   * - fairness target with a held-full ring or pure-noise input
-     - Not measured at the top level. The dispatch share target is met at
-       the unit level (``sched_fairness``).
-   * - timing of fj_rate
-     - ``make synth`` on the test wrapper of fj_rate misses 575 MHz at the
-       slow corner by 206 ps after two rounds of pipelining (273 ps before).
-       The worst path is now a 32-bit precinct counter that synthesis builds
-       as a ripple chain, then the remaining 41-bit compares and sums of the
-       trimming search and the histogram's group totals. fj_t2 (5 ps), fj_out
-       (2 ps) and fj_dwt with the 9/7 path (20 ps) meet the clock by small
-       margins, measured the same way. The whole design with the back end has
-       not been synthesized.
-   * - fj_rate speed
-     - 92 to 99 cycles per block over both record reads at 400-cycle latency
-       (``rate_unit``), with eight hull engines. The record reads, one pass
-       entry per cycle and eight cycles per hull pop set it.
-   * - fj_t2 speed
-     - About 70 cycles of header building per 64x64 block and 11.2 to 12.8
-       output bytes per cycle (``t2_unit`` throughput case). The header
-       packer emits one byte per cycle.
+     - Missed on the frames measured so far. On mandelbrot_96x64 with ICT
+       (``make test-full TESTS=top_lossy_targets``, seed 2, byte-equal to the
+       model), the mean fill after the threshold has settled is 98.35% at
+       4:1, 96.87% at 10:1 and 95.66% at 20:1 (target 97% at 10:1), and the
+       PSNR is 0.07 dB above, 4.00 dB below and 0.91 dB below the model's
+       post-compression optimum (target within 0.5 dB). This run was made
+       before the pass selection took planes down to the lowest plane that
+       reaches the threshold, which the model shows to gain 10 to 40 dB on
+       some frames, and has not been repeated. Whole passes are large against
+       the budgets of the small test frames, so the fill stays at 95 to 97%
+       in the model too, and cellauto_128x96 never settles. The figure runs
+       load a settled threshold into their first frame and count frames 5 to
+       8; from the reset threshold the adaptation settles in 4 to 16 frames
+       on most frames in the model.
+   * - coefficient accuracy
+     - Met: every 9/7 coefficient within 1 LSB of double-precision lifting
+       at the top level on one frame of each kind (``top_lossy_targets`` seed
+       1), and within 1.01 LSB at every level in ``dwt_unit``.
+   * - isolation target
+     - Met on 5/3 frames with an RTL build from before this revision's back
+       end changes: the mean latency of the other seven channels changes by
+       -3.7% beside a pure-noise channel and -1.8% beside a held-full ring
+       (``multi_isolation``, limit +10%). Not repeated on the final design.
+   * - timing
+     - ``make synth`` of the whole design misses 575 MHz at the slow corner by
+       121 ps (2,437,444 cells, 619,596 registers). Its worst path runs from
+       ``rst_n`` to ``m_axi_wvalid``, an input-to-output path through the
+       reset gating of the AXI valid. Of the unit wrappers, fj_rate misses by
+       51 ps (hull engines' exact slope compare) after the third round of
+       pipelining, and a single-coder wrapper by 108 ps (140 ps before the
+       job overlap), much of it at the wrapper's output port. fj_t2 (6 ps),
+       fj_out (2 ps), fj_dwt (5 ps), fj_rdest (10 ps) and the quantizer
+       (16 ps) meet by small margins.
    * - CI run time
-     - One run of ``.ci/run`` from a clean clone took 39 minutes on an 8-core
-       machine loaded by other work, against the aim of about ten. It used 167
-       CPU minutes, so a two-core machine would take well over an hour; that
-       run has not been made.
+     - One run of ``.ci/run`` from a clean clone on two cores of a shared
+       machine (load 9 to 13) took 66.5 minutes, against 60: lint 1 minute,
+       test 45, elab 3 seconds and mutants 20, with 96 CPU minutes in all.
+       A run from a clean clone of the final revision on eight cores (load 5
+       to 11) took 15 minutes: lint 1, test 11, elab 6 seconds and mutants
+       3.5, with 92 CPU minutes in all, which on two idle cores would be about
+       46 minutes; it was not repeated on two cores. Keeping the compiler
+       cache between
+       CI runs would remove most of the 28 CPU minutes of model compiles.
    * - coverage
      - Not measured and not in CI.
    * - formal
@@ -107,8 +154,11 @@ Targets and checks not met or not run
    * - place and route (``make pnr``), equivalence of the routed netlist
      - Not written. ``make synth`` synthesizes and times the design at the
        slow corner.
-   * - mutants of fj_rate
-     - Drawn into the table (M030, M031), not yet in ``make mutants``.
+   * - mutants of the new logic
+     - A unit's rows are drawn once, so the quantizer, the subband weights,
+       the packet order and tile-parts, and the coders' job banks have no
+       mutant of their own. M021 was dropped because the coders' per-bank
+       lane tracking removed its line, and M028 because it did not build.
 
 Runs outside CI
 ---------------
@@ -125,19 +175,27 @@ Runs outside CI
    * - four-state runs from a random start (``make test-long``)
      - Verilator draws a random start state on every seed in CI.
    * - long whole-block runs (``make test-full``)
-     - Verilator runs fj_top at about 600 cycles per CPU second, so
-       ``top_lossless`` (every test frame, six seeds of about 15 CPU minutes
-       each), ``top_corners``, ``top_trim`` and ``top_blockpath`` run outside
-       CI. CI runs ``top_short`` (a CONFIG frame, two exact frames with their
-       ffmpeg round trips, a reset in mid-frame and accesses in the first
-       cycle after it) and ``top_blockpath_small``. Of the long runs,
-       ``top_lossless`` seeds 2, 4, 5 and 6, ``top_trim`` seed 2,
-       ``top_corners`` seeds 1 and 2 and ``top_blockpath`` seed 1 passed on
-       the design as it stands, and ``top_lossless`` seeds 1 and 3 and
-       ``top_trim`` seed 1 on an earlier build of the back end.
-       ``top_blockpath`` seed 2 has not been run to the end.
+     - Verilator runs fj_top at about 600 cycles per CPU second, so the
+       frame sets and corner cases of ``top_lossless``, ``top_corners``,
+       ``top_trim``, ``top_blockpath``, ``top_lossy``, ``top_lossy_targets``
+       and the ``multi_*`` tests run outside CI. CI runs ``top_short``,
+       ``top_lossy_short``, ``multi_short``, ``top_blockpath_small`` and the
+       model tests. Of the long runs, only ``multi_drops`` seed 1 was run on
+       the final design (it fails, see above). On earlier builds of this
+       revision,
+       ``top_lossy`` seed 6 passed (before the coder, scheduler, read-back
+       and 9/7 row-stage changes), ``multi_mixed`` passed on channels 0 to 3
+       and 4 to 7 separately and ``multi_isolation`` passed (on a build from
+       before the 9/7 path and tile-parts), and ``top_lossy_targets`` seeds 1
+       and 2 failed as listed above. The other seeds of ``top_lossy``,
+       ``top_lossy_targets`` seeds 3 to 8, the full eight-channel
+       ``multi_mixed``, ``multi_fairness`` and ``multi_throughput`` with 9/7
+       frames, and ``top_lossless``, ``top_corners``, ``top_trim`` and
+       ``top_blockpath`` have not been run on this revision.
    * - measurement runs
-     - Throughput and fairness tests run on one seed, in Verilator only.
+     - Throughput and fairness tests run on one seed, in Verilator only. The
+       activity monitor of ``dv/tests/perf`` has its own fj_top build and
+       runs with ``make test-full``.
 
 Weaknesses found by the unit designers and verifiers
 -----------------------------------------------------
@@ -154,18 +212,30 @@ Weaknesses found by the unit designers and verifiers
    * - fj_dwt
      - At each tile end level 1 stalls its input while it flushes two lines
        per component, which takes a multi-tile frame of 1024 x 16 tiles to
-       1.85 samples per cycle. A 9/7 line leaves two idle decision slots, so
-       the 9/7 runs at 1.974 samples per cycle against 1.987 for the 5/3.
+       1.85 samples per cycle. Level 1's two FIFOs to the merge take bursts of
+       only 12 entries, so lines 64 to 1024 wide lose 1.3 to 4.9 intake
+       cycles each (128-wide tiles run at 1.914 samples per cycle for the 9/7
+       and 1.921 for the 5/3 in ``dwt_rate``).
+       A 9/7 saturation raises CLIP when its tile leaves the transform, and
+       the vertical flag also sees the discarded results of mirrored
+       neighbours, which only combine samples of the same tile.
    * - fj_cbuild
      - The spill staging takes about 391 kbit of SRAM, which the
        architecture's on-chip budget does not include. One channel fills
        through one port at a time, so it tops out at two coefficients per
        cycle.
-   * - fj_mq
-     - The drain of a job is serial with the next job's coding. A dropped
-       pass's symbols are still formed by fj_t1, because the symbol interface
-       carries no drop signal back. A block with more open passes than pages
-       drops passes even when its bytes are few.
+   * - fj_mq, fj_t1
+     - The engines take the next job only once the current job is sealed, so
+       a job's coding tail is serial with the next job's first decisions. A
+       coder holds two jobs, so when the engines lag on a short job the third
+       job is taken only after the current job's last coefficient
+       (``coder_gap_shapes``: 56 and 234 cycles at most); the specification
+       bounds only jobs taken in time. A dropped pass's symbols are still
+       formed by fj_t1, because the symbol interface carries no drop signal
+       back. A block with more open passes than pages drops passes even when
+       its bytes are few. Synthesis warns that some data outputs of
+       fj_mq_engine can be X after power-up; the netlist has not been run from
+       X.
    * - fj_mem
      - W data is served in the order the write addresses were accepted, so a
        write client whose data lags its accepted address holds the shared W
@@ -182,13 +252,23 @@ Weaknesses found by the unit designers and verifiers
      - Each block record is read three times. The keep store, tag-tree nodes
        and receive buffers take about 249 kbit of RAM, more than the
        architecture's budget gives the packet builder. Frames pass one at a
-       time.
+       time. Kept counts are held for at most 8192 blocks per tile, which
+       small precincts could exceed once the block takes them, and nothing
+       refuses such a frame. The position orders compare one resolution and
+       component pair per cycle, up to 22 cycles per packet for PCRL with
+       three components and five levels, and LRCP and RLCP take 4 cycles per
+       packet, which matters only with many small precincts.
    * - top-level tests
      - No lossless frame reaches 16 magnitude planes (the largest 12-bit RCT
        coefficient of the 5/3 path is below 2^15), so the peak frames reach
-       15 planes and the 16-plane coder case rests on ``coder_unit``. 4:2:2
-       is not run at the top level: the 4:2:2 test frames are coded as their
-       luma plane only. Only channel 0 runs at the top level.
+       15 planes and the 16-plane coder case rests on ``coder_unit``. ffmpeg
+       cannot check CPRL with small precincts at tile origins off the
+       precinct grid, a tile with an empty tile-component, or 4:2:2 with an
+       odd image x offset, so those cases are checked by the model's own
+       packet parser only (``codestream_selftest``).
+   * - fj_rdest
+     - The four-state short case never reaches a layer taken past a plane of
+       low slope. Only the Verilator seeds of ``rdest_unit`` do.
    * - fj_out
      - The next frame of a channel waits for the previous frame's completion
        before its main header is written, and meanwhile the chunk stream

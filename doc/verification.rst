@@ -49,6 +49,14 @@ Tests
        1 to 64 at every origin parity and 0 to 5 levels, RCT round trip,
        subband geometry, coefficient-area layout round trip, on every test
        frame.
+   * - ``quant_selftest``, ``dwt97_selftest``, ``weights_selftest``
+     - The irreversible model: the quantizer against the exact rational
+       quotient (equal or one below, about four in ten thousand below), the
+       fixed-point 9/7 against the NumPy double-precision lifting of
+       ``dv/gen/dwt97.py`` from the same fixed-point input (worst 0.93 LSB
+       against 2), and the weight table G computed again from a unit
+       coefficient through a double-precision inverse 9/7 against the
+       specification's table.
    * - ``t1_selftest``
      - The block coder model: every pass decoded back by the independent
        decoder, exact reconstruction, the stuffing invariant, job cuts giving
@@ -73,6 +81,13 @@ Tests
      - fj_dwt against the 5/3 model: every level count, widths and heights
        from 1 to 1024 with odd sizes and origins, one-sample subbands, three
        interleaved components, random output backpressure, reset in mid-tile.
+       The 9/7 against the fixed-point model and against the NumPy
+       double-precision lifting, and overdriven 9/7 tiles mixed with normal
+       ones on other channels, each raising CLIP once on its own channel.
+   * - ``dwt_rate``
+     - The intake cycles lost per line on mono tiles 32, 64, 128 and 1024 wide
+       at the origin, both filters; fails below 1.9 samples per cycle at 64
+       and 128 wide.
    * - ``ingest_unit``
      - fj_ingest on fj_mem against the model's ingest: every format, 8 to 12
        bits, RCT and fixed-point ICT, odd origins and offsets, narrow tiles,
@@ -82,17 +97,26 @@ Tests
      - fj_ingest, fj_dwt and the spill path together: the coefficient area of
        every tile of frames from 96x64 to 512x288 against the model, spill
        progress, burst lengths and the rate into the transform
-       (``frontend_throughput``).
+       (``frontend_throughput``), and 9/7 frames with and without ICT bit for
+       bit through the quantizer.
    * - ``cbuild_unit``
      - fj_cbuild on fj_mem on one and four channels: every block read back
        into its granted slot in geometric order, checked word by word through
        the coder ports, plane counts, fill pulses, poison, clipping and a reset
-       in mid-traffic.
+       in mid-traffic. The irreversible quantizer bit for bit against the
+       model on random words of every subband, with steps at both ends of the
+       exponent range, GUARD 0 and 7, and the frame-context reads of its
+       steps.
    * - ``rdest_unit``
      - fj_rdest against the model's pass decision: statistics, layer counts,
        job cuts and zero bit planes of random blocks, and the threshold of
        every frame under loads and feedback in every order the specification
-       allows.
+       allows. Irreversible frames draw random step words at every level
+       count and take the subband weight from the model, and some load a
+       threshold equal to a weighted slope, so a weight off by one changes
+       the decision. Notch blocks, whose middle plane has a ``d[p]`` near or
+       below zero above planes of high slope, check that a layer is taken
+       past a low plane, and the test fails if no layer was.
    * - ``sched_unit``
      - fj_sched with the real fj_csr: frame start rules, every CONFIG case,
        tile admission and ring reservations, slot grants, dispatch order and
@@ -106,7 +130,11 @@ Tests
        ``coder_job_overlap`` offers jobs early, ``coder_throughput`` checks
        every job's rate against 90% of its bound, ``coder_small_buffer``
        builds fj_mq with 24 pages and checks the kept prefix, and
-       ``coder_gap`` measures the start of the next job.
+       ``coder_gap`` measures the start of the next job (at most 16 cycles
+       after the last coefficient of the previous one).
+       ``coder_small_buffer_early`` offers jobs while the last one drains, so
+       a job waits for pages the drain holds, and ``coder_gap_shapes``
+       measures the start on blocks of every size up to 16 x 16.
    * - ``engine_unit``
      - One MQ engine against the model's MQ encoder, with drops and
        backpressure, counting a decision in every cycle in which two lanes
@@ -115,19 +143,25 @@ Tests
      - fj_rate on fj_mem, with block records written from the model: every
        frame decision, kept count per block, coded and final size against the
        model's allotment and trimming, on random geometries, a budget sweep,
-       poisoned frames and read errors in either record read. It prints the
-       cycles per block.
+       poisoned frames and read errors in either record read, random orders
+       and tile-parts, irreversible frames at every level count, and frames
+       whose two weighted slopes sit at a bin edge so that an error of one
+       changes the kept passes. It prints the cycles per block.
    * - ``t2_unit``
      - fj_t2 on fj_mem, with records and coded passes written from the model:
        every tile's packet bytes against the model for all five orders, one to
        four layers, several jobs per block, trimmed, refused and dropped frames
-       and read errors. It prints the header cycles per block and the output
-       bytes per cycle.
+       and read errors, small precincts in every order (4:2:2 included, and
+       one-sample precincts that give empty packets) and tile-parts, with the
+       tile-part count and the position of every tile-part start checked. It
+       prints the header cycles per block and the output bytes per cycle.
    * - ``out_unit``
      - fj_out on fj_mem: the ring contents against the model's markers for
        every format and level count, ring wraps, drops at and one beat before
        the read pointer, a held-full ring, write errors, refused frames,
-       several channels, commit timing, completions and the bytes per cycle.
+       several channels, commit timing, completions and the bytes per cycle,
+       and 120 frames over eight channels cut into up to four tile-parts
+       (TPsot, TNsot, each Psot and drops inside a tile-part).
    * - ``top_blockpath``
      - fj_top programmed through its registers, frames loaded into the memory
        model: every block record, coded pass and coefficient area in DRAM
@@ -143,21 +177,74 @@ Tests
        block's four-state run. ``top_lossless`` runs every test
        frame at 8, 10 and 12 bits, ``top_corners`` the BUDGET, ring, AXI-error
        and back-to-back cases and ``top_trim`` budgets that trim passes.
-   * - ``encoder_selftest``
-     - The whole codestream model: every lossless codestream decoded by ffmpeg
-       back to the input, budgets never exceeded, and every block found in
-       exactly one packet by parsing the codestream.
+   * - ``top_lossy_short``, ``top_lossy``, ``top_lossy_targets``
+     - Irreversible frames through fj_top: every codestream byte for byte
+       against the model and parsed back, and ffmpeg's decode within 0.1 dB
+       PSNR of the model's reconstruction (``dv/model/fj_model_decode``, which
+       reconstructs at the mid-point of the last decoded plane as ffmpeg
+       does). ``top_lossy`` runs every test frame kind (gray, ICT, RGB
+       without a transform, 4:2:2) at 8 to 12 bits, 0 to 5 levels, both block
+       sizes, several step sets, 4:1, 10:1 and 20:1 and one or two layers.
+       ``top_lossy_targets`` prints the fill and PSNR figures against the
+       post-compression reference (``dv/model/fj_model_pcrd``, every block
+       coded in full and cut on its convex hull at one slope), and checks
+       every coefficient in DRAM against ``dv/gen/dwt97.py`` (steps of
+       exponent 14 + g and mantissa 0 pass the 18-bit words through), CLIP,
+       pure noise at 10:1, a budget below the headers and all-zero blocks
+       beside 16-plane blocks.
+   * - ``multi_short``, ``multi_mixed``, ``multi_drops``,
+       ``multi_isolation``, ``multi_fairness``, ``multi_throughput``
+     - Eight channels at once through fj_top, each with its own format, depth,
+       level count, block size, order, layers, budget and tile-parts, every
+       codestream checked as above. ``multi_short`` resets with every channel
+       busy and accesses the block in the first cycle after it.
+       ``multi_mixed`` changes one channel's configuration through APPLY
+       between frames and refuses a small-precinct frame with CONFIG,
+       ``multi_drops`` fills a ring mid-tile, holds a ring full, injects a
+       read error and a budget below the headers on some channels while the
+       others run, ``multi_isolation`` compares the other channels' latency
+       beside a pure-noise channel and a held-full ring with a run without
+       them, and ``multi_fairness`` and ``multi_throughput`` print the
+       shares and the input samples per cycle.
+   * - ``perf_lossless4``, ``perf_lossless1``, ``perf_lossy4``, ``perf_lossy1``
+     - fj_top with an activity monitor bound in from a testbench-only file
+       list: one or four channels of 128x96 frames, every codestream checked
+       as above, the input samples per cycle from the first push to the last
+       completion, and for each unit the cycles it is busy, starved and
+       blocked, DRAM beats, the channels with a frame in flight and each
+       frame's start-to-coded, coded-to-decided and decided-to-done times.
+   * - ``encoder_selftest``, ``codestream_selftest``, ``top_lossy_model``
+     - The whole codestream model: every codestream decoded by ffmpeg (exact
+       for lossless frames, within 0.1 dB of the model's reconstruction for
+       9/7 frames), budgets never exceeded, and every block found in exactly
+       one packet by parsing the codestream. Rate control is checked from its
+       outcome on 20,000 random frames per seed and on every encoded frame:
+       the cut bin, which groups are kept above and below it, and that the
+       group where each block stops did not fit. Directed cases cover the
+       skip rule of the cut-bin visit, lowest-plane selection across a plane
+       with ``d[p]`` below 1, and the threshold update with its two-frame lag,
+       saturation and load. ``codestream_selftest`` spreads blocks over four
+       layers with tile-parts, small precincts, every order, 4:2:2, RCT and
+       gray, odd origins and several tiles.
 
 Runs in CI
 ----------
 
 ``make test`` builds each Verilator model once for every top and file list,
 and each test links its own C++ against that model, so the tests of the whole
-block share one build. Builds and runs share one pool of jobs with a slot per
-core (``JOBS``), and the runs with the largest cycle limits start first.
-A long measurement (the throughput and fairness tests) runs once, on one seed
-and in Verilator only. A test without ``+short`` handling runs its whole case
-in four states, bounded by ``_FOURSTATE_CYCLES`` where that is set.
+block share one build. The reference model and the decoder (``dv/model``,
+``dv/gen``) are compiled once for all builds. Verilator cuts generated
+functions at about 1,000 statements, which takes 35 to 47% off the CPU time
+of a model's compile and leaves its run time unchanged (fj_top 560 CPU
+seconds instead of 1,055). A build whose runs are short can be compiled at
+-O0 (``_OPT_FAST``), as the small-buffer coder model is. Builds and runs share
+one pool of jobs with a slot per core (``JOBS``), and the fj_top and block
+coder tests start first because their models take longest to build. A long
+measurement (the throughput and fairness tests) runs once, on one seed and in
+Verilator only. The four-state simulator runs the short case of the first
+test of every build, from X. A test without ``+short`` handling runs its
+whole case in four states, bounded by ``_FOURSTATE_CYCLES`` where that is
+set.
 
 Runs outside CI
 ---------------
@@ -214,11 +301,15 @@ logic. Each is applied to a copy of the RTL and run against the test named in
 its row. ``make mutants`` runs the rows of the units listed in
 ``dv/mutants/units.txt``, and fails if one survives without a waiver.
 
-The test C++ is compiled once against the unchanged design, and each mutant
-builds only its own model and links against it. The model C++ goes through a
-compiler cache, so a mutant compiles again only the files its change touched.
-A mutant runs its test's short case first, then each seed in turn, and stops
-at the first case that kills it. Every case must pass on the unchanged design
-first. The mutants run in parallel, one per core, and a run that takes more
-than five times as long as on the unchanged design counts as a time-out, not a
-kill.
+The mutants reuse the build of ``make test``. Each mutant builds its model in
+its own copy through the compiler cache of ``make test``, so only the files
+its fault changed are compiled again (a coder mutant takes about 75 CPU
+seconds instead of 460), and links the test C++ compiled for the unchanged
+design. The unchanged design's short cases run on the models of ``make
+test``, and a seed that ``make test`` ran after its model was last built is
+not run again. A mutant runs its test's short case first, then each seed in
+turn, and stops at the first case that kills it. Every case must pass on the
+unchanged design first. The mutants run in parallel, and a run that takes
+more than five times as long as on the unchanged design counts as a
+time-out, not a kill. A row whose line a later change removed is taken out
+of the table (M021), as is a row that did not build (M028).
