@@ -34,7 +34,9 @@ pass selection and rate control. In the top-level tests every codestream
 matches the reference model byte for byte, ffmpeg decodes lossless frames
 back to the input exactly and 9/7 frames to within 0.1 dB PSNR of the model's
 reconstruction, and no codestream exceeds its budget. The packet builder
-writes all five progression orders, up to four layers and tile-parts.
+writes all five progression orders, up to four layers and tile-parts, but at
+the top level RLCP and RPCL frames with tile-parts still differ from the
+model.
 
 Precincts smaller than the default are built in the packet builder but
 refused with CONFIG by the block, because the block geometry of fj_cbuild and
