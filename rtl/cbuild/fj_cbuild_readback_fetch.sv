@@ -35,10 +35,7 @@ module fj_cbuild_readback_fetch
   logic     [    NumChunks-1:0]             free_q;
   logic     [   FreeCountW-1:0]             free_count_q;
   logic                                     above_floors;
-  // Chunks each channel lacks to its floor, one bit per missing chunk, for the checker
-  // verilator lint_off UNUSEDSIGNAL
-  logic     [    NumChunks-1:0]             floor_short;
-  // verilator lint_on UNUSEDSIGNAL
+  logic     [  NumChannels-1:0][ListPtrW-1:0] held;
   logic     [ChannelChunks-1:0][ChunkW-1:0] list_q        [NumChannels];
   logic     [     ListPtrW-1:0]             alloc_ptr_q   [NumChannels];
   logic     [     ListPtrW-1:0]             write_ptr_q   [NumChannels];
@@ -99,19 +96,10 @@ module fj_cbuild_readback_fetch
   assign above_floors = free_count_q > FreeCountW'(FloorChunks * NumChannels);
 
   always_comb begin
-    floor_short = '0;
     for (int c = 0; c < NumChannels; c++) begin
-      for (int k = 0; k < FloorChunks; k++) begin
-        floor_short[c*FloorChunks+k] = alloc_ptr_q[c] - read_ptr_q[c] <= ListPtrW'(k);
-      end
-    end
-  end
-
-  always_comb begin
-    for (int c = 0; c < NumChannels; c++) begin
+      held[c] = alloc_ptr_q[c] - read_ptr_q[c];
       alloc_need[c] = burst_pending[c] && reserved_q[c] < ReservedW'(burst_beats[c]) &&
-          alloc_ptr_q[c] - read_ptr_q[c] < ListPtrW'(ChannelChunks) &&
-          (alloc_ptr_q[c] - read_ptr_q[c] < ListPtrW'(FloorChunks) || above_floors);
+          held[c] < ListPtrW'(ChannelChunks) && (held[c] < ListPtrW'(FloorChunks) || above_floors);
     end
   end
 

@@ -152,5 +152,5 @@ bind fj_cbuild_readback_fetch fj_cbuild_readback_fetch_chk u_fetch_chk (
     .rst_n      (rst_n),
     .free       (free_q),
     .free_count (free_count_q),
-    .floor_short(floor_short)
+    .held       (held)
 );
