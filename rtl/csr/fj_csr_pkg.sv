@@ -37,6 +37,7 @@ package fj_csr_pkg;
         mask |= field(RegCfgFormatBlock32Lsb, RegCfgFormatBlock32Width);
         mask |= field(RegCfgFormatLayersM1Lsb, RegCfgFormatLayersM1Width);
         mask |= field(RegCfgFormatOrderLsb, RegCfgFormatOrderWidth);
+        mask |= field(RegCfgFormatTilePartsLsb, RegCfgFormatTilePartsWidth);
       end
       RegCfgFrameSize: begin
         mask |= field(RegCfgFrameSizeWidthLsb, RegCfgFrameSizeWidthWidth);
