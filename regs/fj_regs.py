@@ -124,7 +124,7 @@ CHANNEL_REGS = [
         ("L2", 16, 8, "Layer 2"),
         ("L3", 24, 8, "Layer 3"),
     ]),
-    ("CFG_SCHED", 0x3C, "RWS", 0x00000001, "Dispatch weight and shares", [
+    ("CFG_SCHED", 0x3C, "RWS", 0x00000801, "Dispatch weight and shares", [
         ("WEIGHT", 0, 4, "Weight, 1 to 15"),
         ("COMMON_CAP", 8, 4, "Common slots the channel may hold, 0 to 8"),
         ("JOB_CAP", 16, 16, "Largest estimated work of one coder job, 0 for whole blocks"),

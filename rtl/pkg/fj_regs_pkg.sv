@@ -166,7 +166,7 @@ package fj_regs_pkg;
   localparam int unsigned RegCfgLayerOffsetL3Lsb = 24;
   localparam int unsigned RegCfgLayerOffsetL3Width = 8;
   localparam logic [15:0] RegCfgSched = 16'h03C;
-  localparam logic [31:0] RegCfgSchedReset = 32'h00000001;
+  localparam logic [31:0] RegCfgSchedReset = 32'h00000801;
   localparam int unsigned RegCfgSchedWeightLsb = 0;
   localparam int unsigned RegCfgSchedWeightWidth = 4;
   localparam int unsigned RegCfgSchedCommonCapLsb = 8;
