@@ -3,7 +3,11 @@
 // arrives while the output is stalled waits in the skid register, and
 // in_ready drops until that register drains.
 module fj_skid #(
-    parameter int unsigned WIDTH = 32
+    parameter int unsigned WIDTH = 32,
+    // At a block output, valid comes straight from its flop so that no path
+    // runs from the reset input to the port. It is then low from the first
+    // clock edge in reset rather than at once.
+    parameter bit VALID_FROM_FLOP = 1'b0
 ) (
     input  logic             clk,
     input  logic             rst_n,
@@ -48,7 +52,7 @@ module fj_skid #(
 
   // Nothing is taken or offered during reset
   assign in_ready  = rst_n && !skid_valid_q;
-  assign out_valid = rst_n && out_valid_q;
+  assign out_valid = (VALID_FROM_FLOP || rst_n) && out_valid_q;
   assign out_data  = out_data_q;
 
 endmodule

@@ -150,7 +150,8 @@ module fj_mem_read
 
   // AR slice
   fj_skid #(
-      .WIDTH($bits(piece_t))
+      .WIDTH          ($bits(piece_t)),
+      .VALID_FROM_FLOP(1'b1)
   ) u_ar_skid (
       .clk      (clk),
       .rst_n    (rst_n),

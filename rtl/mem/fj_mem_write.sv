@@ -195,7 +195,8 @@ module fj_mem_write
 
   // AW slice
   fj_skid #(
-      .WIDTH($bits(piece_t))
+      .WIDTH          ($bits(piece_t)),
+      .VALID_FROM_FLOP(1'b1)
   ) u_aw_skid (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -281,7 +282,8 @@ module fj_mem_write
   end
 
   fj_skid #(
-      .WIDTH($bits(axi_beat_t))
+      .WIDTH          ($bits(axi_beat_t)),
+      .VALID_FROM_FLOP(1'b1)
   ) u_w_skid (
       .clk      (clk),
       .rst_n    (rst_n),
