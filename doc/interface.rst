@@ -84,8 +84,10 @@ Reset
 -----
 
 ``rst_n`` resets the whole block and is sampled at the rising edge of ``clk``.
-While it is low, every valid and ready output of both AXI ports is low and
-``irq`` is low, so no transfer is accepted or started. The AXI interconnect and
+From the first rising edge of ``clk`` at which it is low, and as long as it
+stays low, every valid and ready output of both AXI ports is low and ``irq``
+is low, so no transfer is accepted or started. The master port's valids come
+straight from flops, so no path runs from ``rst_n`` to them. The AXI interconnect and
 the DRAM model must be reset together with the block, because transactions in
 flight are forgotten.
 
