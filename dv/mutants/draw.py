@@ -5,6 +5,11 @@ Lines are drawn once per unit with shuf, whose random source is a fixed byte
 stream derived from the unit name, so a draw can be repeated exactly. Each
 drawn line gets the first operator of OPERATORS that applies to it.
 
+A later draw for a unit that already has rows (--since) takes only the lines that
+changed in the unit since the given commit, read as they stand at --at (HEAD by
+default), with its own random source, and appends its rows after a comment that
+names the unit and the commit.
+
 A line counts as control when it holds a condition (if, case, a ternary) or
 assigns a signal whose name contains one of CONTROL_WORDS; every other line
 counts as datapath. Half of a unit's rows (rounded up) are control.
@@ -151,11 +156,11 @@ def reset_free_clear(code, in_reset):
     return code[:start] + " '0" + code[stop:]
 
 
-def candidates(path):
+def candidates(text):
     """(line number, text, class, new text) for every line an operator applies to."""
     rows = []
     in_reset = False
-    for number, raw in enumerate(path.read_text().splitlines(), start=1):
+    for number, raw in enumerate(text.splitlines(), start=1):
         code = code_of(raw)
         stripped = code.strip()
         if re.search(r"if\s*\(\s*!\s*rst_n\s*\)", code):
@@ -180,12 +185,33 @@ def candidates(path):
     return rows
 
 
-def random_source(unit, folder):
-    path = folder / f"random-{unit}.bin"
+def random_source(unit, folder, since=None):
+    label = unit if since is None else f"{unit} since {since}"
+    path = folder / f"random-{label.replace(' ', '-')}.bin"
     with path.open("wb") as stream:
         for block in range(1 << 14):
-            stream.write(hashlib.sha256(f"firth-j2k mutants {unit} {block}".encode()).digest())
+            stream.write(hashlib.sha256(f"firth-j2k mutants {label} {block}".encode()).digest())
     return path
+
+
+def git(*arguments):
+    return subprocess.run(["git", "-C", str(ROOT), *arguments], capture_output=True, text=True,
+                          check=True).stdout
+
+
+def changed_lines(unit, since, at):
+    """{file: set of line numbers at `at`} of the unit's RTL lines added or changed since `since`."""
+    changed = {}
+    file = None
+    diff = git("diff", "-U0", "--no-color", "--no-renames", since, at, "--", f"rtl/{unit}/*.sv")
+    for line in diff.splitlines():
+        if line.startswith("+++ "):
+            file = line[6:] if line.startswith("+++ b/") else None
+        elif line.startswith("@@") and file:
+            match = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", line)
+            first, count = int(match.group(1)), int(match.group(2) or "1")
+            changed.setdefault(file, set()).update(range(first, first + count))
+    return changed
 
 
 def read_table():
@@ -207,30 +233,49 @@ def main():
     parser.add_argument("unit", help="unit folder under rtl/, for example csr")
     parser.add_argument("--count", type=int, required=True, help="rows to draw")
     parser.add_argument("--test", required=True, help="the test expected to catch them")
+    parser.add_argument("--since", help="draw again among the lines changed since this commit")
+    parser.add_argument("--at", default="HEAD", help="revision whose lines a --since draw takes")
+    parser.add_argument("--scratch", type=Path, default=ROOT / "build/mutants",
+                        help="folder for the random source (default: build/mutants)")
     args = parser.parse_args()
 
     rows = read_table()
-    if any(row["unit"] == args.unit for row in rows):
-        sys.exit(f"unit {args.unit} already has rows; a unit is drawn once")
-
-    files = sorted(p for p in (ROOT / "rtl" / args.unit).glob("*.sv"))
-    if not files:
+    since = None
+    if args.since:
+        since = git("rev-parse", "--short=7", args.since).strip()
+        marker = f"# {args.unit}: lines changed since {since}"
+        if any(line.startswith(marker) for line in TABLE.read_text().splitlines()):
+            sys.exit(f"{args.unit} was already drawn since {since}")
+        at = git("rev-parse", "--short=7", args.at).strip()
+        changed = changed_lines(args.unit, since, at)
+        names = [name for name in git("ls-tree", "--name-only", at, f"rtl/{args.unit}/").split()
+                 if name.endswith(".sv")]
+        texts = {name: git("show", f"{at}:{name}") for name in sorted(names)}
+    else:
+        if any(row["unit"] == args.unit for row in rows):
+            sys.exit(f"unit {args.unit} already has rows; draw again with --since")
+        texts = {str(path.relative_to(ROOT)): path.read_text()
+                 for path in sorted((ROOT / "rtl" / args.unit).glob("*.sv"))}
+    if not texts:
         sys.exit(f"no RTL in rtl/{args.unit}")
 
     pool = {}
-    for path in files:
-        for number, text, kind, new in candidates(path):
-            pool[f"{path.relative_to(ROOT)}:{number}"] = (text, kind, new)
+    for name, text in texts.items():
+        for number, line, kind, new in candidates(text):
+            pool[f"{name}:{number}"] = (line, kind, new)
 
-    # every line of the unit goes into the draw; lines without an operator are passed over
+    # every line of the unit (or every changed line) goes into the draw; lines without an
+    # operator are passed over
     listing = []
-    for path in files:
-        lines = path.read_text().splitlines()
-        listing += [f"{path.relative_to(ROOT)}:{n}" for n in range(1, len(lines) + 1)]
+    for name, text in texts.items():
+        numbers = range(1, len(text.splitlines()) + 1)
+        if since:
+            numbers = [n for n in numbers if n in changed.get(name, ())]
+        listing += [f"{name}:{n}" for n in numbers]
 
-    scratch = ROOT / "build/mutants"
+    scratch = args.scratch
     scratch.mkdir(parents=True, exist_ok=True)
-    source = random_source(args.unit, scratch)
+    source = random_source(args.unit, scratch, since)
     shuffled = subprocess.run(["shuf", f"--random-source={source}"], input="\n".join(listing) + "\n",
                               capture_output=True, text=True, check=True).stdout.split()
 
@@ -247,7 +292,11 @@ def main():
         sys.exit(f"rtl/{args.unit} has too few lines for {args.count} rows (short: {want})")
 
     next_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
+    # A dropped row keeps its number, so the highest number ever drawn is read from the text
+    next_id = max([next_id] + [int(n) + 1 for n in re.findall(r"\bM(\d{3})\b", TABLE.read_text())])
     with TABLE.open("a") as table:
+        if since:
+            table.write(f"{marker}, as they stand at {at}\n")
         for offset, (key, text, kind, new) in enumerate(picked):
             file, line = key.rsplit(":", 1)
             table.write("\t".join([f"M{next_id + offset:03d}", args.unit, file, line, kind, text, new,

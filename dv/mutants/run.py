@@ -35,6 +35,12 @@ MIN_TIMEOUT = 120
 # The short case runs a few thousand cycles, so its watchdog is set well below the
 # seeds' limits and a mutant that hangs it is caught by the watchdog, not the clock
 SHORT_CYCLES = 500000
+# Folder names of the models and test C++ of make test; a coverage build of make test
+# (--coverage) has its own, and the mutants are then built the same way so that the
+# compiler cache hits
+MODEL = "model"
+HARNESS = "harness"
+COVERAGE = []
 
 
 def listed(path):
@@ -77,22 +83,28 @@ def mirror(folder):
             os.symlink(entry, folder / entry.name)
 
 
-def apply(folder, row):
-    """Replaces the row's line; the line may have moved, but must be found exactly once."""
-    path = folder / row["file"]
-    if not path.exists():
-        return f"file {row['file']} is gone"
-    lines = path.read_text().splitlines(keepends=True)
+def locate(lines, row):
+    """Line number of the row's old text; it may have moved, but must be found exactly once."""
 
     def code(text):
         return text.split("//", 1)[0].strip()
 
     number = int(row["line"])
-    if not (0 < number <= len(lines) and code(lines[number - 1]) == row["old"]):
-        matches = [i + 1 for i, text in enumerate(lines) if code(text) == row["old"]]
-        if len(matches) != 1:
-            return f"old text not found exactly once in {row['file']}"
-        number = matches[0]
+    if 0 < number <= len(lines) and code(lines[number - 1]) == row["old"]:
+        return number
+    matches = [i + 1 for i, text in enumerate(lines) if code(text) == row["old"]]
+    return matches[0] if len(matches) == 1 else None
+
+
+def apply(folder, row):
+    """Replaces the row's line in the copy."""
+    path = folder / row["file"]
+    if not path.exists():
+        return f"file {row['file']} is gone"
+    lines = path.read_text().splitlines(keepends=True)
+    number = locate(lines, row)
+    if number is None:
+        return f"old text not found exactly once in {row['file']}"
     text = lines[number - 1]
     indent = text[:len(text) - len(text.lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
@@ -120,13 +132,13 @@ def cases_of(test):
 
 def same_headers(build, prebuilt):
     """True when every model header that the test C++ includes is unchanged."""
-    models = build / "test/model"
+    models = build / "test" / MODEL
     for model in models.iterdir() if models.exists() else []:
         top = model.name.rsplit("-", 1)[0]
         header = model / f"V{top}.h"
         if not header.exists():
             continue
-        original = prebuilt / "model" / header.parent.name / header.name
+        original = prebuilt / MODEL / header.parent.name / header.name
         if not original.exists() or original.read_bytes() != header.read_bytes():
             return False
     return True
@@ -154,7 +166,7 @@ def run_case(folder, build, test, case, jobs, timeout=None, prebuilt=None):
         shutil.rmtree(results)
     command = ["make", "--no-print-directory", "-C", str(folder), "test", f"BUILD={build}", f"TESTS={test}",
                "SIMULATORS=verilator", "EXPECTED_FAILURES=/dev/null", f"JOBS={jobs}",
-               f"{test}_SEEDS={seed}", f"RUN_ARGS={plusargs}"]
+               f"{test}_SEEDS={seed}", f"RUN_ARGS={plusargs}"] + COVERAGE
     if timeout:
         command.append(f"RUN_TIMEOUT={timeout}")
     if plusargs == "+short=1":
@@ -163,9 +175,9 @@ def run_case(folder, build, test, case, jobs, timeout=None, prebuilt=None):
         # The same relative paths as make test, so that Verilator finds its inputs and
         # options unchanged and skips the model
         prebuilt = Path(os.path.relpath(prebuilt, ROOT))
-        command.append(f"MODEL_BUILD={prebuilt / 'model'}")
+        command.append(f"MODEL_BUILD={prebuilt / MODEL}")
     if prebuilt:
-        command += [f"HARNESS_BUILD={prebuilt / 'harness'}", f"HARNESS_MODEL_BUILD={prebuilt / 'model'}"]
+        command += [f"HARNESS_BUILD={prebuilt / HARNESS}", f"HARNESS_MODEL_BUILD={prebuilt / MODEL}"]
     log = folder / build / f"make-{test}-{name.replace(' ', '')}.log"
     log.parent.mkdir(parents=True, exist_ok=True)
     with log.open("w") as stream:
@@ -186,8 +198,8 @@ def earlier_result(prebuilt, test, case):
     key = make_variable(test, "MODEL_KEY")
     if not key:
         return None
-    inputs = [prebuilt / "model" / key[0] / "model.status", ROOT / "Makefile"]
-    inputs += list((prebuilt / "harness" / key[0]).rglob("*.o")) + list((prebuilt / "harness/shared").rglob("*.o"))
+    inputs = [prebuilt / MODEL / key[0] / "model.status", ROOT / "Makefile"]
+    inputs += list((prebuilt / HARNESS / key[0]).rglob("*.o")) + list((prebuilt / HARNESS / "shared").rglob("*.o"))
     inputs += list(ROOT.glob("dv/tests/*/test.mk"))
     if not all(path.exists() and path.stat().st_mtime < result.stat().st_mtime for path in inputs):
         return None
@@ -203,8 +215,18 @@ def main():
     parser.add_argument("--build", type=Path, default=ROOT / "build",
                         help="build folder of make test, whose models are reused (default: build)")
     parser.add_argument("--units", nargs="+", help="run the rows of these joined units only")
+    parser.add_argument("--coverage", action="store_true",
+                        help="make test was run with COVERAGE=1; build the mutants the same way")
+    parser.add_argument("--check", action="store_true",
+                        help="only apply every row to a copy and report the rows whose line is gone")
     arguments = parser.parse_args()
+    global MODEL, HARNESS
+    if arguments.coverage:
+        MODEL, HARNESS = "model-coverage", "harness-coverage"
+        COVERAGE.append("COVERAGE=1")
     jobs = max(1, arguments.jobs)
+    # Each mutant's build may use two of the job slots once there are four or more
+    case_jobs = 2 if jobs >= 4 else 1
     scratch = arguments.scratch.resolve()
     prebuilt = (arguments.build if arguments.build.is_absolute() else ROOT / arguments.build).resolve() / "test"
     baseline_build = os.path.relpath(scratch / "baseline", ROOT)
@@ -216,6 +238,19 @@ def main():
     # The compiler cache of make test, so that a mutant recompiles only what it changed
     os.environ.setdefault("CCACHE_DIR", str(prebuilt.parent / "ccache"))
     os.environ.setdefault("CCACHE_BASEDIR", str(ROOT))
+
+    if arguments.check:
+        gone = 0
+        for row in table():
+            path = ROOT / row["file"]
+            number = locate(path.read_text().splitlines(), row) if path.exists() else None
+            if number is None:
+                gone += 1
+                print(f"{row['id']} {row['file']}:{row['line']} line gone: {row['old']}")
+            elif number != int(row["line"]):
+                print(f"{row['id']} {row['file']}:{row['line']} moved to line {number}")
+        print(f"{gone} rows whose line is gone")
+        return 1 if gone else 0
 
     units = set(listed(HERE / "units.txt"))
     waivers = listed(HERE / "waivers.txt")
@@ -249,7 +284,8 @@ def main():
                 verdict, category, seconds = earlier_result(prebuilt, test, case) or (None, "", 0.0)
                 if verdict is None:
                     source = "run"
-                    verdict, category, seconds = run_case(ROOT, baseline_build, test, case, 2, prebuilt=prebuilt)
+                    verdict, category, seconds = run_case(ROOT, baseline_build, test, case, case_jobs,
+                                                                prebuilt=prebuilt)
                 baseline[(test, case)] = (verdict == "PASS", seconds)
                 state = "pass" if verdict == "PASS" else f"FAIL ({category or 'no result'})"
                 print(f"baseline {test} {case[0]}: {state}, {seconds:.0f} s ({source})", flush=True)
@@ -272,7 +308,7 @@ def main():
             if not passed:
                 return "baseline-fails", case[0]
             timeout = max(MIN_TIMEOUT, int(TIMEOUT_FACTOR * seconds))
-            verdict, category, _ = run_case(folder, mutant_build, test, case, 2, timeout, prebuilt)
+            verdict, category, _ = run_case(folder, mutant_build, test, case, case_jobs, timeout, prebuilt)
             if verdict is None:
                 outcomes.append("no-run")
             elif verdict == "FAIL" and category in KILLING:
