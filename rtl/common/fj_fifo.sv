@@ -4,6 +4,7 @@
 // prefetch into a two-entry output buffer, which hides the read latency at
 // one transfer per cycle but adds two cycles from push to out_valid. RAM
 // storage needs a DEPTH of at least 4 to sustain one transfer per cycle.
+// Pointers wrap at DEPTH, so a flop array holds exactly DEPTH entries.
 module fj_fifo
   import fj_ram_macro_pkg::*;
 #(
@@ -79,8 +80,7 @@ module fj_fifo
   endfunction
 
   if (!UseRam && (!OUTPUT_REG || DEPTH == 1)) begin : g_flops
-    // Padded to a power of two, so no pointer value can index past the end
-    logic [   WIDTH-1:0] memory      [2 ** PtrWidth];
+    logic [   WIDTH-1:0] memory      [DEPTH];
     logic [PtrWidth-1:0] write_ptr_q;
     logic [PtrWidth-1:0] read_ptr_q;
     logic                nonempty_q;
@@ -111,8 +111,7 @@ module fj_fifo
     localparam int unsigned ArrayDepth = DEPTH - 1;
     localparam int unsigned ArrayPtrWidth = log2_ceil(ArrayDepth);
 
-    // Padded to a power of two, so no pointer value can index past the end
-    logic [        WIDTH-1:0] memory       [2 ** ArrayPtrWidth];
+    logic [        WIDTH-1:0] memory       [ArrayDepth];
     logic [ArrayPtrWidth-1:0] write_ptr_q;
     logic [ArrayPtrWidth-1:0] read_ptr_q;
     logic [        WIDTH-1:0] head_q;

@@ -18,7 +18,7 @@ namespace {
 const char *kTestName = "common_lib";
 
 // Geometry of fj_common_tb
-const int kFifoCount = 6;
+const int kFifoCount = 8;
 const int kDataWidth = 32;
 const int kCountWidth = 16;
 const int kRequesters = 5;
@@ -37,6 +37,7 @@ struct FifoConfig {
 const FifoConfig kFifos[kFifoCount] = {
     {16, 5, 4, false, true},   {16, 7, 5, false, true},    {16, 16, 12, false, true},
     {16, 3, 2, true, false},   {32, 300, 290, true, true}, {16, 1, 1, false, false},
+    {32, 48, 28, false, true}, {24, 12, 11, false, true},
 };
 
 struct RamConfig {

@@ -1,6 +1,6 @@
 // Test top for the common library: every instance on flat ports for the C++ harness
 module fj_common_tb #(
-    parameter int unsigned FifoCount = 6,
+    parameter int unsigned FifoCount = 8,
     parameter int unsigned DataWidth = 32,
     parameter int unsigned CountWidth = 16,
     parameter int unsigned SliceCount = 2,
@@ -57,12 +57,16 @@ module fj_common_tb #(
 );
 
   // FIFO configurations: flops, flops with head register, power of two,
-  // RAM storage held in flops, RAM storage on macros, single entry
-  localparam int unsigned FifoWidth[FifoCount] = '{16, 16, 16, 16, 32, 16};
-  localparam int unsigned FifoDepth[FifoCount] = '{5, 7, 16, 3, 300, 1};
-  localparam bit FifoOutputReg[FifoCount] = '{1'b0, 1'b1, 1'b0, 1'b0, 1'b0, 1'b1};
-  localparam string FifoStorage[FifoCount] = '{"auto", "auto", "auto", "ram", "auto", "auto"};
-  localparam int unsigned FifoAlmostFull[FifoCount] = '{4, 5, 12, 2, 290, 1};
+  // RAM storage held in flops, RAM storage on macros, single entry, and
+  // deep flop arrays of other than a power of two with and without the head
+  // register
+  localparam int unsigned FifoWidth[FifoCount] = '{16, 16, 16, 16, 32, 16, 32, 24};
+  localparam int unsigned FifoDepth[FifoCount] = '{5, 7, 16, 3, 300, 1, 48, 12};
+  localparam bit FifoOutputReg[FifoCount] = '{1'b0, 1'b1, 1'b0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b0};
+  localparam string FifoStorage[FifoCount] = '{
+      "auto", "auto", "auto", "ram", "auto", "auto", "flops", "auto"
+  };
+  localparam int unsigned FifoAlmostFull[FifoCount] = '{4, 5, 12, 2, 290, 1, 28, 11};
 
   // RAM configurations: macros tiled in depth, in depth and width, and flops
   localparam int unsigned SpDepth[RamCount] = '{1024, 300, 64};
