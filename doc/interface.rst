@@ -197,7 +197,10 @@ Interrupts
 entry, ``CONFIG``, ``BUDGET``, ``AXI`` and ``RING`` with the entry of a frame
 that ended with that status, and ``CODER_OVERFLOW`` and ``CLIP`` when the
 condition is detected and again with the completion entry of a frame that had
-it. Writing one to a bit clears it. ``irq[c]`` is high
+it. A frame has CLIP when a coefficient of one of its tiles was clipped by the
+quantizer or saturated in the 9/7 transform. Its completion entry shows CLIP
+whatever the status, except CONFIG, for which no tile is transformed. Writing
+one to a bit clears it. ``irq[c]`` is high
 while any bit of channel c's ``INT_STATUS`` is set together with its
 ``INT_ENABLE`` bit. ``irq`` is registered, so it follows a change of the
 status or enable one cycle later.
@@ -411,6 +414,18 @@ endian. The last group of a block is padded with zeros.
 The geometric block order sorts blocks by component, then resolution (0 is the
 lowest), then subband (LL only at resolution 0, then HL, LH, HH), then
 precinct, then raster position within the subband.
+
+The block size of a subband at resolution r is xcb' = min(xcb, PPx - 1) by
+ycb' = min(ycb, PPy - 1) for r > 0, and min(xcb, PPx) by min(ycb, PPy) for
+r = 0, with xcb = ycb = 6 (5 with ``BLOCK32``) and PPx, PPy from byte r of
+``CFG_PRECINCT0`` and ``CFG_PRECINCT1``. Blocks are clipped to their precinct
+and subband. A subband (x0, y0, x1, y1) has ceil(x1 / 2^xcb') - floor(x0 /
+2^xcb') block columns, and rows likewise, and a tile's block count is the sum
+of columns times rows over every non-empty subband of every component. A tile
+may have at most 8192 code-blocks, and its non-empty subbands together at most
+330 block columns. A frame with a tile beyond either limit is rejected with
+CONFIG. With the default precincts neither limit is reached (the largest tile,
+1024 x 2048 in 4:4:4 with 32 x 32 blocks, has 7038 blocks and 330 columns).
 
 Coded area and block records
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -993,8 +1008,9 @@ Errors
    * - unsupported configuration at frame start (a field outside its range,
        colour transform without three 4:4:4 components, RCT with the 9/7 or
        ICT with the 5/3, tile or frame size out of range, zero weight, fewer
-       than two guard bits with the 5/3, or a precinct exponent below 15 at a
-       resolution in use), or a scratch ring smaller than needed
+       than two guard bits with the 5/3, a precinct exponent of zero above
+       resolution 0, or a tile beyond the block count limits of Coefficient
+       area), or a scratch ring smaller than needed
      - frame rejected, nothing written, status CONFIG
    * - budget below the fixed costs
      - frame dropped before any byte, status BUDGET

@@ -267,7 +267,8 @@ module fj_top
       .block_keep   (block_keep),
       .feedback     (rate_feedback),
       .poison       (poison[PoisonRate]),
-      .completion   (completion[ComplSourceOut])
+      .completion   (completion[ComplSourceOut]),
+      .unit_event   (unit_event)
   );
 
   // packet builder

@@ -3,6 +3,7 @@ rtl/cbuild/fj_cbuild_spill_steps.sv
 rtl/cbuild/fj_cbuild_spill_quant_lane.sv
 rtl/cbuild/fj_cbuild_spill_quant.sv
 rtl/cbuild/fj_cbuild_spill_geometry.sv
+rtl/cbuild/fj_cbuild_spill_index.sv
 rtl/cbuild/fj_cbuild_spill_pack.sv
 rtl/cbuild/fj_cbuild_spill_queue.sv
 rtl/cbuild/fj_cbuild_spill_stage.sv

@@ -29,6 +29,7 @@ module fj_cbuild
   fj_pulse_if #(.T(tile_ref_t)) tile_spilled ();
 
   tile_cmd_t                                         tile_cmd;
+  logic            [     MaxLevels:0][          7:0] tile_precincts;
   logic            [ NumChannels-1:0]                tile_room;
   logic                                              channel_room;
   logic                                              tile_push;
@@ -54,16 +55,17 @@ module fj_cbuild
   assign tile_push = tile_in.valid && tile_in.ready;
 
   fj_cbuild_spill u_spill (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .tile_in     (spill_tile),
-      .coef_in     (coef_in),
-      .spill_wr    (spill_wr),
-      .ctx_rd      (ctx_rd),
-      .progress    (progress),
-      .tile_spilled(tile_spilled),
-      .poison      (poison_spill),
-      .event_out   (event_out)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .tile_in       (spill_tile),
+      .coef_in       (coef_in),
+      .spill_wr      (spill_wr),
+      .ctx_rd        (ctx_rd),
+      .progress      (progress),
+      .tile_spilled  (tile_spilled),
+      .poison        (poison_spill),
+      .event_out     (event_out),
+      .tile_precincts(tile_precincts)
   );
 
   assign progress_data = spill_progress_t'(progress.data);
@@ -74,6 +76,7 @@ module fj_cbuild
       .rst_n         (rst_n),
       .tile_push     (tile_push),
       .tile_cmd      (tile_cmd),
+      .tile_precincts(tile_precincts),
       .tile_room     (tile_room),
       .progress_valid(progress.valid),
       .progress_data (progress_data),

@@ -12,6 +12,7 @@ module fj_cbuild_readback
     // tiles as the spill takes them, and the spill's reports
     input  logic                                                 tile_push,
     input  tile_cmd_t                                            tile_cmd,
+    input  logic               [     MaxLevels:0][          7:0] tile_precincts,
     output logic               [ NumChannels-1:0]                tile_room,
     input  logic                                                 progress_valid,
     input  spill_progress_t                                      progress_data,
@@ -118,20 +119,21 @@ module fj_cbuild_readback
         slot_grant.data.channel == channel_t'(c);
 
     fj_cbuild_readback_walker u_walker (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .tile_push    (channel_push[c]),
-        .tile_cmd     (tile_cmd),
-        .tile_room    (tile_room[c]),
-        .spilled_valid(spilled_valid && spilled_data.channel == channel_t'(c)),
-        .spilled_tile (spilled_data),
-        .query_tile   (query_tile[c]),
-        .query_subband(query_subband[c]),
-        .query_rows   (query_rows[c]),
-        .rows_ok      (rows_ok_q[c]),
-        .emit_ok      (emit_ok[c]),
-        .found_valid  (found_valid[c]),
-        .found        (found[c])
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .tile_push     (channel_push[c]),
+        .tile_cmd      (tile_cmd),
+        .tile_precincts(tile_precincts),
+        .tile_room     (tile_room[c]),
+        .spilled_valid (spilled_valid && spilled_data.channel == channel_t'(c)),
+        .spilled_tile  (spilled_data),
+        .query_tile    (query_tile[c]),
+        .query_subband (query_subband[c]),
+        .query_rows    (query_rows[c]),
+        .rows_ok       (rows_ok_q[c]),
+        .emit_ok       (emit_ok[c]),
+        .found_valid   (found_valid[c]),
+        .found         (found[c])
     );
 
     fj_cbuild_readback_channel u_channel (

@@ -53,19 +53,24 @@ package fj_cbuild_readback_pkg;
 
   typedef logic [SubbandIdW-1:0] subband_id_t;
 
+  // Block and precinct exponents of a resolution, as the spill forms them
+  localparam int unsigned ExponentW = fj_cbuild_spill_pkg::ExponentW;
+  typedef fj_cbuild_spill_pkg::resolution_grid_t resolution_grid_t;
+
   // Tile as a walker keeps it
   typedef struct packed {
-    context_t              context_id;
-    logic [TileIndexW-1:0] tile_index;
-    format_e               format;
-    logic [LevelW-1:0]     levels;
-    logic                  block_32;
-    logic [CoordW-1:0]     x0;
-    logic [CoordW-1:0]     y0;
-    logic [CoordW-1:0]     x1;
-    logic [CoordW-1:0]     y1;
-    addr_t                 coef_base;
-    addr_t                 coded_base;
+    context_t                context_id;
+    logic [TileIndexW-1:0]   tile_index;
+    format_e                 format;
+    logic [LevelW-1:0]       levels;
+    logic                    block_32;
+    logic [MaxLevels:0][7:0] precincts;
+    logic [CoordW-1:0]       x0;
+    logic [CoordW-1:0]       y0;
+    logic [CoordW-1:0]       x1;
+    logic [CoordW-1:0]       y1;
+    addr_t                   coef_base;
+    addr_t                   coded_base;
   } walker_tile_t;
 
   // Block found by a walker, before its sizes and addresses are worked out

@@ -1,108 +1,124 @@
 // Block walker of one channel. It takes the channel's tiles in order and
 // visits every code-block in geometric order, working out each subband's
-// bounds (Annex B.5) in three steps as it enters the subband. A block is
-// handed on once every row of its block row is in DRAM. The last block of a
-// subband is held until the walk finds the next non-empty subband or the tile
-// end, so that it can carry the tile's last-block flag.
+// bounds (Annex B.5) in three steps as it enters the subband. Within a
+// subband it walks the precincts in raster order and the blocks of each
+// precinct in raster order, with the block size shrunk to the precinct
+// (Annex B.6), so a block is clipped to its precinct and to the subband. A
+// block is handed on once every row of its block row is in DRAM. The last
+// block of a subband is held until the walk finds the next non-empty subband
+// or the tile end, so that it can carry the tile's last-block flag.
 module fj_cbuild_readback_walker
   import fj_pkg::*;
   import fj_cbuild_readback_pkg::*;
 (
-    input  logic                         clk,
-    input  logic                         rst_n,
+    input  logic                              clk,
+    input  logic                              rst_n,
     // tiles of this channel
-    input  logic                         tile_push,
+    input  logic                              tile_push,
     // verilator lint_off UNUSEDSIGNAL
     // The walker keeps the tile's geometry and bases; the channel is decoded above
-    input  tile_cmd_t                    tile_cmd,
-    input  logic                         spilled_valid,
-    input  tile_ref_t                    spilled_tile,
+    input  tile_cmd_t                         tile_cmd,
+    input  logic         [  MaxLevels:0][7:0] tile_precincts,
+    input  logic                              spilled_valid,
+    input  tile_ref_t                         spilled_tile,
     // verilator lint_on UNUSEDSIGNAL
-    output logic                         tile_room,
+    output logic                              tile_room,
     // rows in DRAM
-    output tile_ref_t                    query_tile,
-    output subband_id_t                  query_subband,
-    output logic         [RowCountW-1:0] query_rows,
-    input  logic                         rows_ok,
+    output tile_ref_t                         query_tile,
+    output subband_id_t                       query_subband,
+    output logic         [RowCountW-1:0]      query_rows,
+    input  logic                              rows_ok,
     // blocks found
-    input  logic                         emit_ok,
-    output logic                         found_valid,
-    output found_block_t                 found
+    input  logic                              emit_ok,
+    output logic                              found_valid,
+    output found_block_t                      found
 );
 
   localparam int unsigned SumW = CoordW + 1;
   localparam int unsigned TileCountW = 2;
 
-  typedef enum logic [2:0] {
-    WALK_IDLE   = 3'd0,
-    WALK_SUM    = 3'd1,
-    WALK_SHIFT  = 3'd2,
-    WALK_GRID   = 3'd3,
-    WALK_FLUSH  = 3'd4,
-    WALK_SETTLE = 3'd5,
-    WALK_BLOCK  = 3'd6,
-    WALK_END    = 3'd7
+  typedef enum logic [3:0] {
+    WALK_IDLE     = 4'd0,
+    WALK_SUM      = 4'd1,
+    WALK_SHIFT    = 4'd2,
+    WALK_GRID     = 4'd3,
+    WALK_FLUSH    = 4'd4,
+    WALK_SETTLE   = 4'd5,
+    WALK_BLOCK    = 4'd6,
+    WALK_END      = 4'd7,
+    WALK_PRECINCT = 4'd8
   } walk_state_e;
 
   // Tile queue
-  walker_tile_t                      queue_q         [TileQueueDepth];
-  logic         [TileQueueDepth-1:0] queue_spilled_q;
-  logic         [    TileCountW-1:0] queue_count_q;
-  walker_tile_t                      push_tile;
-  logic                              pop;
-  logic         [TileQueueDepth-1:0] spilled_now;
-  logic         [    TileCountW-1:0] push_index;
+  walker_tile_t                          queue_q           [TileQueueDepth];
+  logic             [TileQueueDepth-1:0] queue_spilled_q;
+  logic             [    TileCountW-1:0] queue_count_q;
+  walker_tile_t                          push_tile;
+  logic                                  pop;
+  logic             [TileQueueDepth-1:0] spilled_now;
+  logic             [    TileCountW-1:0] push_index;
 
   // Current tile
-  walk_state_e                       state_q;
-  walker_tile_t                      tile_q;
-  logic                              spilled_q;
-  logic         [        CoordW-1:0] chroma_x0_q;
-  logic         [        CoordW-1:0] chroma_x1_q;
-  logic         [    ComponentW-1:0] component_q;
-  logic         [        LevelW-1:0] resolution_q;
-  band_e                             band_q;
-  logic         [ SubbandIndexW-1:0] index_q;
-  logic         [   BlockIndexW-1:0] block_index_q;
-  logic         [    ComponentW-1:0] last_component;
-  logic                              component_last;
-  logic                              walk_last;
+  walk_state_e                           state_q;
+  walker_tile_t                          tile_q;
+  logic                                  spilled_q;
+  logic             [        CoordW-1:0] chroma_x0_q;
+  logic             [        CoordW-1:0] chroma_x1_q;
+  logic             [    ComponentW-1:0] component_q;
+  logic             [        LevelW-1:0] resolution_q;
+  band_e                                 band_q;
+  logic             [ SubbandIndexW-1:0] index_q;
+  logic             [   BlockIndexW-1:0] block_index_q;
+  logic             [    ComponentW-1:0] last_component;
+  logic                                  component_last;
+  logic                                  walk_last;
 
   // Subband bounds
-  logic         [        LevelW-1:0] level;
-  logic         [        LevelW-1:0] level_q;
-  logic                              x_high;
-  logic                              y_high;
-  logic         [        CoordW-1:0] comp_x0;
-  logic         [        CoordW-1:0] comp_x1;
-  logic         [          SumW-1:0] round_x;
-  logic         [          SumW-1:0] round_y;
-  logic         [          SumW-1:0] sum_x0_q;
-  logic         [          SumW-1:0] sum_x1_q;
-  logic         [          SumW-1:0] sum_y0_q;
-  logic         [          SumW-1:0] sum_y1_q;
-  logic         [        CoordW-1:0] band_x0_q;
-  logic         [        CoordW-1:0] band_x1_q;
-  logic         [        CoordW-1:0] band_y0_q;
-  logic         [        CoordW-1:0] band_y1_q;
-  logic         [        CoordW-1:0] mask;
+  logic             [        LevelW-1:0] level;
+  logic             [        LevelW-1:0] level_q;
+  logic                                  x_high;
+  logic                                  y_high;
+  logic             [        CoordW-1:0] comp_x0;
+  logic             [        CoordW-1:0] comp_x1;
+  logic             [          SumW-1:0] round_x;
+  logic             [          SumW-1:0] round_y;
+  logic             [          SumW-1:0] sum_x0_q;
+  logic             [          SumW-1:0] sum_x1_q;
+  logic             [          SumW-1:0] sum_y0_q;
+  logic             [          SumW-1:0] sum_y1_q;
+  logic             [        CoordW-1:0] band_x0_q;
+  logic             [        CoordW-1:0] band_x1_q;
+  logic             [        CoordW-1:0] band_y0_q;
+  logic             [        CoordW-1:0] band_y1_q;
+  resolution_grid_t                      grid_q;
+
+  // Current precinct
+  logic             [        CoordW-1:0] precinct_x0_q;
+  logic             [        CoordW-1:0] precinct_x1_q;
+  logic             [        CoordW-1:0] precinct_y0_q;
+  logic             [        CoordW-1:0] precinct_y1_q;
+  logic             [        CoordW-1:0] first_precinct_x1;
+  logic             [        CoordW-1:0] first_precinct_y1;
+  logic             [        CoordW-1:0] next_precinct_x1;
+  logic             [        CoordW-1:0] next_precinct_y1;
+  logic             [        CoordW-1:0] first_y1;
+  logic                                  precinct_end;
 
   // Current block
-  logic         [        CoordW-1:0] block_x0_q;
-  logic         [        CoordW-1:0] block_x1_q;
-  logic         [        CoordW-1:0] block_y0_q;
-  logic         [        CoordW-1:0] block_y1_q;
-  logic         [        CoordW-1:0] next_x1;
-  logic         [        CoordW-1:0] next_y1;
-  logic         [        CoordW-1:0] first_x1;
-  logic         [        CoordW-1:0] first_y1;
-  logic                              row_end;
-  logic                              band_end;
-  logic                              block_ready;
-  found_block_t                      block;
-  found_block_t                      pending_q;
-  logic                              pending_valid_q;
-  logic                              take_block;
+  logic             [        CoordW-1:0] block_x0_q;
+  logic             [        CoordW-1:0] block_x1_q;
+  logic             [        CoordW-1:0] block_y0_q;
+  logic             [        CoordW-1:0] block_y1_q;
+  logic             [        CoordW-1:0] next_x1;
+  logic             [        CoordW-1:0] next_y1;
+  logic             [        CoordW-1:0] first_x1;
+  logic                                  row_end;
+  logic                                  band_end;
+  logic                                  block_ready;
+  found_block_t                          block;
+  found_block_t                          pending_q;
+  logic                                  pending_valid_q;
+  logic                                  take_block;
 
   // Tile queue
   always_comb begin
@@ -112,6 +128,7 @@ module fj_cbuild_readback_walker
         format: tile_cmd.cfg.format,
         levels: tile_cmd.cfg.levels,
         block_32: tile_cmd.cfg.block_32,
+        precincts: tile_precincts,
         x0: tile_cmd.x0,
         y0: tile_cmd.y0,
         x1: tile_cmd.x1,
@@ -184,7 +201,10 @@ module fj_cbuild_readback_walker
 
   always_ff @(posedge clk) begin
     if (state_q == WALK_SUM) begin
-      level_q  <= level;
+      grid_q <= fj_cbuild_spill_pkg::resolution_grid(
+          tile_q.precincts[resolution_q], resolution_q == '0, tile_q.block_32
+      );
+      level_q <= level;
       sum_x0_q <= SumW'(comp_x0) + round_x;
       sum_x1_q <= SumW'(comp_x1) + round_x;
       sum_y0_q <= SumW'(tile_q.y0) + round_y;
@@ -202,22 +222,35 @@ module fj_cbuild_readback_walker
     end
   end
 
-  // Block edges: the next multiple of the block size above a coordinate, cut at the band end
-  assign mask = tile_q.block_32 ? CoordW'(31) : CoordW'(63);
+  // The next multiple of 2^size above a coordinate, cut at a limit. Precinct
+  // sizes beyond the coordinate range never cut.
+  function automatic logic [CoordW-1:0] next_edge(input logic [CoordW-1:0] coordinate,
+                                                  input logic [ExponentW-1:0] size,
+                                                  input logic [CoordW-1:0] limit);
+    logic [SumW-1:0] edge_sum;
+    edge_sum = (SumW'(coordinate) | ((SumW'(1) << size) - 1'b1)) + 1'b1;
+    if (size >= ExponentW'(CoordW) || edge_sum > SumW'(limit)) begin
+      next_edge = limit;
+    end else begin
+      next_edge = CoordW'(edge_sum);
+    end
+  endfunction
 
-  always_comb begin
-    first_x1 = (band_x0_q | mask) + 1'b1;
-    first_y1 = (band_y0_q | mask) + 1'b1;
-    next_x1  = (block_x1_q | mask) + 1'b1;
-    next_y1  = (block_y1_q | mask) + 1'b1;
-    if (first_x1 > band_x1_q) first_x1 = band_x1_q;
-    if (first_y1 > band_y1_q) first_y1 = band_y1_q;
-    if (next_x1 > band_x1_q) next_x1 = band_x1_q;
-    if (next_y1 > band_y1_q) next_y1 = band_y1_q;
-  end
+  // Precinct edges, cut at the band end
+  assign first_precinct_x1 = next_edge(band_x0_q, grid_q.precinct_x, band_x1_q);
+  assign first_precinct_y1 = next_edge(band_y0_q, grid_q.precinct_y, band_y1_q);
+  assign next_precinct_x1 = next_edge(precinct_x1_q, grid_q.precinct_x, band_x1_q);
+  assign next_precinct_y1 = next_edge(precinct_y1_q, grid_q.precinct_y, band_y1_q);
 
-  assign row_end = block_x1_q == band_x1_q;
-  assign band_end = row_end && block_y1_q == band_y1_q;
+  // Block edges, cut at the precinct end
+  assign first_y1 = next_edge(precinct_y0_q, grid_q.block_y, precinct_y1_q);
+  assign first_x1 = next_edge(precinct_x0_q, grid_q.block_x, precinct_x1_q);
+  assign next_x1 = next_edge(block_x1_q, grid_q.block_x, precinct_x1_q);
+  assign next_y1 = next_edge(block_y1_q, grid_q.block_y, precinct_y1_q);
+
+  assign row_end = block_x1_q == precinct_x1_q;
+  assign precinct_end = row_end && block_y1_q == precinct_y1_q;
+  assign band_end = precinct_end && precinct_x1_q == band_x1_q && precinct_y1_q == band_y1_q;
 
   // Rows needed in DRAM: every row of the block row, in subband rows
   assign query_tile = '{
@@ -278,11 +311,11 @@ module fj_cbuild_readback_walker
             block_index_q <= '0;
           end
         end
-        WALK_SUM:    state_q <= WALK_SHIFT;
-        WALK_SHIFT:  state_q <= WALK_GRID;
+        WALK_SUM:      state_q <= WALK_SHIFT;
+        WALK_SHIFT:    state_q <= WALK_GRID;
         WALK_GRID: begin
           if (band_x1_q > band_x0_q && band_y1_q > band_y0_q) begin
-            state_q <= pending_valid_q ? WALK_FLUSH : WALK_SETTLE;
+            state_q <= WALK_PRECINCT;
           end else if (walk_last) begin
             state_q <= WALK_END;
           end else begin
@@ -304,13 +337,14 @@ module fj_cbuild_readback_walker
             end
           end
         end
+        WALK_PRECINCT: state_q <= pending_valid_q ? WALK_FLUSH : WALK_SETTLE;
         WALK_FLUSH: begin
           if (emit_ok) begin
             pending_valid_q <= 1'b0;
             state_q         <= WALK_SETTLE;
           end
         end
-        WALK_SETTLE: state_q <= WALK_BLOCK;
+        WALK_SETTLE:   state_q <= WALK_BLOCK;
         WALK_BLOCK: begin
           if (take_block) begin
             block_index_q <= block_index_q + 1'b1;
@@ -334,6 +368,8 @@ module fj_cbuild_readback_walker
                   index_q <= index_q + 1'b1;
                 end
               end
+            end else if (precinct_end) begin
+              state_q <= WALK_PRECINCT;
             end else if (row_end) begin
               state_q <= WALK_SETTLE;
             end
@@ -345,7 +381,7 @@ module fj_cbuild_readback_walker
             state_q         <= WALK_IDLE;
           end
         end
-        default:     state_q <= WALK_IDLE;
+        default:       state_q <= WALK_IDLE;
       endcase
     end
   end
@@ -360,14 +396,33 @@ module fj_cbuild_readback_walker
           CoordW'((SumW'(queue_q[0].x1) + 1'b1) >> 1) : queue_q[0].x1;
     end
 
+    // Precincts in raster order within the subband
     if (state_q == WALK_GRID) begin
-      block_x0_q <= band_x0_q;
+      precinct_x0_q <= band_x0_q;
+      precinct_x1_q <= first_precinct_x1;
+      precinct_y0_q <= band_y0_q;
+      precinct_y1_q <= first_precinct_y1;
+    end else if (take_block && precinct_end && !band_end) begin
+      if (precinct_x1_q == band_x1_q) begin
+        precinct_x0_q <= band_x0_q;
+        precinct_x1_q <= first_precinct_x1;
+        precinct_y0_q <= precinct_y1_q;
+        precinct_y1_q <= next_precinct_y1;
+      end else begin
+        precinct_x0_q <= precinct_x1_q;
+        precinct_x1_q <= next_precinct_x1;
+      end
+    end
+
+    // Blocks in raster order within the precinct
+    if (state_q == WALK_PRECINCT) begin
+      block_x0_q <= precinct_x0_q;
       block_x1_q <= first_x1;
-      block_y0_q <= band_y0_q;
+      block_y0_q <= precinct_y0_q;
       block_y1_q <= first_y1;
-    end else if (take_block && !band_end) begin
+    end else if (take_block && !precinct_end) begin
       if (row_end) begin
-        block_x0_q <= band_x0_q;
+        block_x0_q <= precinct_x0_q;
         block_x1_q <= first_x1;
         block_y0_q <= block_y1_q;
         block_y1_q <= next_y1;

@@ -2,23 +2,26 @@
 // at a time and writes every code-block densely to its region of the tile's
 // coefficient area, one nine-beat burst per group of 64 words. A tile starts
 // with its subband table, built in a few dozen cycles after the tile message,
-// while the step table of a 9/7 tile is formed alongside. The next tile
-// message is taken once the last beat has left the packing pipeline, and
-// progress is reported per block row as write responses return.
+// while the step table of a 9/7 tile is formed alongside. A tile message is
+// taken once its frame's precinct and step words are read and the last beat
+// of the previous tile has left the packing pipeline, and progress is
+// reported per block row as write responses return.
 module fj_cbuild_spill
   import fj_pkg::*;
   import fj_cbuild_spill_pkg::*;
 (
-    input logic               clk,
-    input logic               rst_n,
-          fj_stream_if.dst    tile_in,
-          fj_stream_if.dst    coef_in,
-          fj_mem_wr_if.client spill_wr,
-          fj_ctx_rd_if.reader ctx_rd,
-          fj_pulse_if.src     progress,
-          fj_pulse_if.src     tile_spilled,
-          fj_pulse_if.src     poison,
-          fj_event_if.src     event_out
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+           fj_stream_if.dst                       tile_in,
+           fj_stream_if.dst                       coef_in,
+           fj_mem_wr_if.client                    spill_wr,
+           fj_ctx_rd_if.reader                    ctx_rd,
+           fj_pulse_if.src                        progress,
+           fj_pulse_if.src                        tile_spilled,
+           fj_pulse_if.src                        poison,
+           fj_event_if.src                        event_out,
+    // Precinct words of the tile being taken
+    output logic               [MaxLevels:0][7:0] tile_precincts
 );
 
   typedef enum logic [1:0] {
@@ -27,61 +30,66 @@ module fj_cbuild_spill
     TILE_STREAM   = 2'd2
   } tile_state_e;
 
-  tile_state_e                       state_q;
+  tile_state_e                             state_q;
   // verilator lint_off UNUSEDSIGNAL
   // The spill needs only the tile's geometry, settings and coefficient base
-  tile_cmd_t                         tile_cmd;
+  tile_cmd_t                               tile_cmd;
   // verilator lint_on UNUSEDSIGNAL
-  logic                              tile_fire;
-  logic                              tile_room;
-  channel_t                          channel_q;
-  logic                              block_32_q;
-  logic                              irreversible_q;
-  logic                              geometry_seen_q;
-  logic                              steps_ready;
-  quant_param_t    [NumSubbands-1:0] quant_params;
-  logic                              quant_open_q;
-  addr_t                             coef_base_q;
-  tile_ref_t                         tile_ref;
-  logic                              geometry_done;
-  events_t                           clip_events;
+  logic                                    tile_fire;
+  logic                                    tile_room;
+  channel_t                                channel_q;
+  context_t                                context_q;
+  logic                                    block_32_q;
+  logic                                    irreversible_q;
+  logic                                    geometry_seen_q;
+  logic                                    steps_ready;
+  logic                                    words_ready;
+  logic             [    MaxLevels:0][7:0] precincts;
+  resolution_grid_t [    MaxLevels:0]      grids;
+  quant_param_t     [NumSubbands-1:0]      quant_params;
+  logic                                    quant_open_q;
+  addr_t                                   coef_base_q;
+  tile_ref_t                               tile_ref;
+  logic                                    geometry_done;
+  events_t                                 clip_events;
   // verilator lint_off UNUSEDSIGNAL
   // Read only by the bound checker
-  logic                              geometry_busy;
-  logic            [BlockIndexW-1:0] total_blocks;
-  logic            [ StageColumnW:0] total_columns;
+  logic                                    geometry_busy;
+  logic             [BlockIndexW-1:0]      total_blocks;
+  logic             [ StageColumnW:0]      total_columns;
   // verilator lint_on UNUSEDSIGNAL
-  subband_id_t                       lookup_id;
-  subband_entry_t                    lookup_entry;
+  subband_id_t                             lookup_id;
+  subband_entry_t                          lookup_entry;
 
-  logic                              coef_valid;
-  logic                              coef_ready;
-  coef_beat_t                        coef;
-  logic                              quant_valid;
-  logic                              quant_ready;
-  quant_beat_t                       quant_beat;
-  logic                              quant_idle;
-  logic                              quant_last_taken;
-  logic                              stream_start;
-  logic                              pack_idle;
-  logic                              clip;
-  logic                              tile_last_taken;
-  logic                              entry_valid;
-  logic                              entry_ready;
-  beat_entry_t                       entry;
-  logic                              burst_valid;
-  logic                              burst_ready;
-  burst_t                            burst;
-  logic                              beat_valid;
-  logic                              beat_ready;
-  logic            [   AxiDataW-1:0] beat_data;
-  spill_progress_t                   progress_data;
-  tile_ref_t                         tile_spilled_data;
-  frame_ref_t                        poison_data;
+  logic                                    coef_valid;
+  logic                                    coef_ready;
+  coef_beat_t                              coef;
+  logic                                    quant_valid;
+  logic                                    quant_ready;
+  quant_beat_t                             quant_beat;
+  logic                                    quant_idle;
+  logic                                    quant_last_taken;
+  logic                                    stream_start;
+  logic                                    pack_idle;
+  logic                                    clip;
+  logic                                    tile_last_taken;
+  logic                                    entry_valid;
+  logic                                    entry_ready;
+  beat_entry_t                             entry;
+  logic                                    burst_valid;
+  logic                                    burst_ready;
+  burst_t                                  burst;
+  logic                                    beat_valid;
+  logic                                    beat_ready;
+  logic             [   AxiDataW-1:0]      beat_data;
+  spill_progress_t                         progress_data;
+  tile_ref_t                               tile_spilled_data;
+  frame_ref_t                              poison_data;
 
   // Tile sequencing
   assign tile_cmd = tile_cmd_t'(tile_in.data);
-  assign tile_in.ready = rst_n && state_q == TILE_IDLE && pack_idle && quant_idle && tile_room;
+  assign tile_in.ready = rst_n && state_q == TILE_IDLE && pack_idle && quant_idle && tile_room &&
+      words_ready;
   assign tile_fire = tile_in.valid && tile_in.ready;
   assign tile_ref = '{
           channel: tile_cmd.channel,
@@ -105,6 +113,7 @@ module fj_cbuild_spill
   always_ff @(posedge clk) begin
     if (tile_fire) begin
       channel_q <= tile_cmd.channel;
+      context_q <= tile_cmd.context_id;
       block_32_q <= tile_cmd.cfg.block_32;
       coef_base_q <= tile_cmd.coef_base;
       irreversible_q <= tile_cmd.cfg.filter == FILTER_97;
@@ -138,6 +147,8 @@ module fj_cbuild_spill
       .tile_irreversible(tile_cmd.cfg.filter == FILTER_97),
       .tile_fire        (tile_fire),
       .ctx_rd           (ctx_rd),
+      .words_ready      (words_ready),
+      .precincts        (precincts),
       .ready            (steps_ready),
       .params           (quant_params)
   );
@@ -154,6 +165,8 @@ module fj_cbuild_spill
       .format       (tile_cmd.cfg.format),
       .levels       (tile_cmd.cfg.levels),
       .block_32     (tile_cmd.cfg.block_32),
+      .precincts    (precincts),
+      .grids        (grids),
       .busy         (geometry_busy),
       .done         (geometry_done),
       .total_blocks (total_blocks),
@@ -207,6 +220,7 @@ module fj_cbuild_spill
       .coef           (quant_beat),
       .lookup_id      (lookup_id),
       .lookup_entry   (lookup_entry),
+      .grids          (grids),
       .tile_last_taken(tile_last_taken),
       .idle           (pack_idle),
       .entry_valid    (entry_valid),
@@ -251,6 +265,8 @@ module fj_cbuild_spill
       .poison_data       (poison_data)
   );
 
+  assign tile_precincts    = precincts;
+
   assign progress.data     = progress_data;
   assign tile_spilled.data = tile_spilled_data;
   assign poison.data       = poison_data;
@@ -267,7 +283,8 @@ module fj_cbuild_spill
   end
 
   always_ff @(posedge clk) begin
-    if (clip) event_out.data <= '{channel: channel_q, events: clip_events};
+    if (clip)
+      event_out.data <= '{channel: channel_q, context_id: context_q, events: clip_events};
   end
 
 endmodule

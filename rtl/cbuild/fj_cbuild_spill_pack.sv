@@ -5,153 +5,164 @@
 // of one column can follow each other every cycle. Finished beats and their
 // DRAM addresses go to a small FIFO, and a beat is only taken in when that
 // FIFO has room for everything already in flight, so the pipeline never stalls.
+// The block index of each piece is formed from its position alongside, so the
+// column state holds no index, and the region address joins the beat two
+// stages after the merge.
 module fj_cbuild_spill_pack
   import fj_pkg::*;
   import fj_cbuild_spill_pkg::*;
 (
-    input  logic           clk,
-    input  logic           rst_n,
-    input  logic           enable,
-    input  logic           block_32,
-    input  addr_t          coef_base,
-    input  logic           coef_valid,
-    output logic           coef_ready,
-    input  quant_beat_t    coef,
-    output subband_id_t    lookup_id,
-    input  subband_entry_t lookup_entry,
-    output logic           tile_last_taken,
-    output logic           idle,
-    output logic           entry_valid,
-    input  logic           entry_ready,
-    output beat_entry_t    entry
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           enable,
+    input  logic                           block_32,
+    input  addr_t                          coef_base,
+    input  logic                           coef_valid,
+    output logic                           coef_ready,
+    input  quant_beat_t                    coef,
+    output subband_id_t                    lookup_id,
+    input  subband_entry_t                 lookup_entry,
+    input  resolution_grid_t [MaxLevels:0] grids,
+    output logic                           tile_last_taken,
+    output logic                           idle,
+    output logic                           entry_valid,
+    input  logic                           entry_ready,
+    output beat_entry_t                    entry
 );
 
-  localparam int unsigned EntryDepth = 8;
+  localparam int unsigned EntryDepth = 16;
   localparam int unsigned EntryCountW = $clog2(EntryDepth + 1);
   localparam int unsigned InFlightW = 3;
   localparam int unsigned ColumnXW = TileWidthW + 1;
 
   // Stage A: quantized beat
-  logic                               a_load;
-  logic                               a_done;
-  logic                               a_valid_q;
-  logic                               a_phase_q;
-  coef_word_t                         a_word_q         [2];
-  logic                               a_two_q;
-  logic           [   ComponentW-1:0] a_component_q;
-  logic           [       LevelW-1:0] a_resolution_q;
-  band_e                              a_band_q;
-  logic           [SubbandIndexW-1:0] a_index_q;
-  logic           [   TileWidthW-1:0] a_x_q;
-  logic           [  TileHeightW-1:0] a_y_q;
-  logic                               a_row_last_q;
-  logic                               a_tile_last_q;
-  logic           [SubbandIndexW-1:0] index_in;
-  logic           [              5:0] width_mask;
-  logic           [              5:0] a_column_x;
-  logic                               straddle;
-  logic                               first_half;
-  logic                               second_half;
-  logic                               issue;
-  logic                               credit_ok;
+  logic                                 a_load;
+  logic                                 a_done;
+  logic                                 a_valid_q;
+  logic                                 a_phase_q;
+  coef_word_t                           a_word_q         [2];
+  logic                                 a_two_q;
+  logic             [   ComponentW-1:0] a_component_q;
+  logic             [       LevelW-1:0] a_resolution_q;
+  band_e                                a_band_q;
+  logic             [SubbandIndexW-1:0] a_index_q;
+  logic             [   TileWidthW-1:0] a_x_q;
+  logic             [  TileHeightW-1:0] a_y_q;
+  logic                                 a_row_last_q;
+  logic                                 a_tile_last_q;
+  logic             [SubbandIndexW-1:0] index_in;
+  resolution_grid_t                     a_grid;
+  logic             [              5:0] a_mask_x;
+  logic             [              5:0] a_column_x;
+  logic                                 straddle;
+  logic                                 first_half;
+  logic                                 second_half;
+  logic                                 issue;
+  logic                                 credit_ok;
 
   // Stage B: piece with its subband entry
-  logic                               b_valid_q;
-  coef_word_t                         b_word_q         [2];
-  logic                               b_two_q;
-  logic           [   ComponentW-1:0] b_component_q;
-  logic           [       LevelW-1:0] b_resolution_q;
-  band_e                              b_band_q;
-  logic           [   TileWidthW-1:0] b_x_q;
-  logic           [  TileHeightW-1:0] b_y_q;
-  logic                               b_row_last_q;
-  logic                               b_tile_last_q;
-  subband_entry_t                     b_entry_q;
-  logic           [     ColumnXW-1:0] b_column_x;
-  logic           [              5:0] b_segment_next;
-  logic           [              5:0] b_row_in_block;
-  logic                               b_segment_end;
-  logic                               b_block_row_last;
+  logic                                 b_valid_q;
+  coef_word_t                           b_word_q         [2];
+  logic                                 b_two_q;
+  logic             [   ComponentW-1:0] b_component_q;
+  logic             [       LevelW-1:0] b_resolution_q;
+  band_e                                b_band_q;
+  logic             [   TileWidthW-1:0] b_x_q;
+  logic             [  TileHeightW-1:0] b_y_q;
+  logic                                 b_row_last_q;
+  logic                                 b_tile_last_q;
+  subband_entry_t                       b_entry_q;
+  resolution_grid_t                     b_grid_q;
+  logic             [              5:0] b_mask_x;
+  logic             [              5:0] b_mask_y;
+  logic             [     ColumnXW-1:0] b_column_x;
+  logic             [              5:0] b_segment_next;
+  logic             [              5:0] b_row_in_block;
+  logic                                 b_segment_end;
+  logic                                 b_block_row_last;
 
   // Stage C: column found
-  logic                               c_valid_q;
-  coef_word_t                         c_word_q         [2];
-  logic                               c_two_q;
-  logic           [ ColumnCountW-1:0] c_column_q;
-  logic                               c_fresh_q;
-  logic                               c_block_end_q;
-  group_meta_t                        c_meta_q;
-  logic           [  BlockIndexW-1:0] c_first_block_q;
-  column_slot_t                       c_slot_base_q;
-  logic           [ ColumnCountW-1:0] c_columns_q;
-  column_slot_t                       c_slot;
-  logic                               c_forward_first;
-  logic                               c_forward_second;
-  logic                               state_read;
+  logic                                 c_valid_q;
+  coef_word_t                           c_word_q         [2];
+  logic                                 c_two_q;
+  logic             [ ColumnCountW-1:0] c_column_q;
+  logic                                 c_fresh_q;
+  logic                                 c_block_end_q;
+  group_meta_t                          c_meta_q;
+  column_slot_t                         c_slot_base_q;
+  column_slot_t                         c_slot;
+  logic                                 c_forward_first;
+  logic                                 c_forward_second;
+  logic                                 state_read;
 
   // Stage M: merge
-  logic                               m_valid_q;
-  coef_word_t                         m_word_q         [2];
-  logic                               m_two_q;
-  column_slot_t                       m_slot_q;
-  logic                               m_fresh_q;
-  logic                               m_forward1_q;
-  logic                               m_forward2_q;
-  logic           [  BlockIndexW-1:0] m_fresh_block_q;
-  logic           [ ColumnCountW-1:0] m_columns_q;
-  logic                               m_block_end_q;
-  group_meta_t                        m_meta_q;
-  column_state_t                      ram_state;
-  column_state_t                      state_in;
-  column_state_t                      state_next;
-  logic           [   PieceBitsW-1:0] piece_bits;
-  logic           [      WindowW-1:0] window;
-  logic           [          FillW:0] total;
-  logic                               complete;
-  logic                               emit;
-  logic                               second;
-  logic                               end_first;
-  logic           [   BeatIndexW-1:0] next_beat;
-  logic           [  GroupIndexW-1:0] next_group;
+  logic                                 m_valid_q;
+  coef_word_t                           m_word_q         [2];
+  logic                                 m_two_q;
+  column_slot_t                         m_slot_q;
+  logic                                 m_fresh_q;
+  logic                                 m_forward1_q;
+  logic                                 m_forward2_q;
+  logic                                 m_block_end_q;
+  group_meta_t                          m_meta_q;
+  column_state_t                        ram_state;
+  column_state_t                        state_in;
+  column_state_t                        state_next;
+  logic             [   PieceBitsW-1:0] piece_bits;
+  logic             [      WindowW-1:0] window;
+  logic             [          FillW:0] total;
+  logic                                 complete;
+  logic                                 emit;
+  logic                                 second;
+  logic                                 end_first;
+  logic             [   BeatIndexW-1:0] next_beat;
+  logic             [  GroupIndexW-1:0] next_group;
 
   // Update write-back and forwarding
-  logic                               w1_valid_q;
-  column_slot_t                       w1_slot_q;
-  column_state_t                      w1_state_q;
-  column_state_t                      w2_state_q;
+  logic                                 w1_valid_q;
+  column_slot_t                         w1_slot_q;
+  column_state_t                        w1_state_q;
+  column_state_t                        w2_state_q;
 
   // Stage N: offsets
-  logic                               n_valid_q;
-  column_slot_t                       n_slot_q;
-  logic                               n_second_q;
-  logic           [     AxiDataW-1:0] n_data_first_q;
-  logic           [     AxiDataW-1:0] n_data_second_q;
-  logic           [   BeatIndexW-1:0] n_beat_q;
-  logic                               n_end_first_q;
-  logic           [  GroupIndexW-1:0] n_group_q;
-  logic           [  BlockIndexW-1:0] n_block_q;
-  group_meta_t                        n_meta_q;
-  logic           [  GroupIndexW-1:0] n_group_next;
+  logic                                 n_valid_q;
+  column_slot_t                         n_slot_q;
+  logic                                 n_second_q;
+  logic             [     AxiDataW-1:0] n_data_first_q;
+  logic             [     AxiDataW-1:0] n_data_second_q;
+  logic             [   BeatIndexW-1:0] n_beat_q;
+  logic                                 n_end_first_q;
+  logic             [  GroupIndexW-1:0] n_group_q;
+  group_meta_t                          n_meta_q;
+  logic             [  GroupIndexW-1:0] n_group_next;
 
-  // Stage O: addresses
-  logic                               o_valid_q;
-  column_slot_t                       o_slot_q;
-  logic                               o_second_q;
-  logic           [     AxiDataW-1:0] o_data_first_q;
-  logic           [     AxiDataW-1:0] o_data_second_q;
-  logic           [   BeatIndexW-1:0] o_beat_first_q;
-  logic           [   BeatIndexW-1:0] o_beat_second_q;
-  logic                               o_end_first_q;
-  addr_t                              o_block_offset_q;
-  addr_t                              o_group_offset_q;
-  addr_t                              o_next_offset_q;
-  group_meta_t                        o_meta_q;
-  addr_t                              o_addr_first;
-  addr_t                              o_addr_next;
-  beat_entry_t                        o_entry;
+  // Stages O, P and Q: group offsets, waiting for the block's region offset
+  typedef struct packed {
+    column_slot_t          slot;
+    logic                  second;
+    logic [AxiDataW-1:0]   data_first;
+    logic [AxiDataW-1:0]   data_second;
+    logic [BeatIndexW-1:0] beat_first;
+    logic [BeatIndexW-1:0] beat_second;
+    logic                  end_first;
+    addr_t                 group_offset;
+    addr_t                 next_offset;
+    group_meta_t           meta;
+  } tail_t;
 
-  logic           [  EntryCountW-1:0] entry_count;
-  logic           [    InFlightW-1:0] in_flight;
+  logic                          o_valid_q;
+  logic                          p_valid_q;
+  logic                          q_valid_q;
+  tail_t                         o_tail_q;
+  tail_t                         p_tail_q;
+  tail_t                         q_tail_q;
+  addr_t                         region_offset;
+  addr_t                         q_addr_first;
+  addr_t                         q_addr_next;
+  beat_entry_t                   q_entry;
+
+  logic        [EntryCountW-1:0] entry_count;
+  logic        [  InFlightW-1:0] in_flight;
 
   // Stage A
   assign coef_ready = enable && (!a_valid_q || a_done);
@@ -191,9 +202,10 @@ module fj_cbuild_spill_pack
 
   // Column straddle, split into two one-word pieces
   assign lookup_id = {a_component_q, a_index_q};
-  assign width_mask = block_32 ? 6'd31 : 6'd63;
-  assign a_column_x = a_x_q[5:0] + lookup_entry.x_offset;
-  assign straddle = a_two_q && (a_column_x & width_mask) == width_mask;
+  assign a_grid = grids[a_resolution_q];
+  assign a_mask_x = 6'((7'd1 << a_grid.block_x) - 1'b1);
+  assign a_column_x = a_x_q[5:0] + lookup_entry.x_offset[5:0];
+  assign straddle = a_two_q && (a_column_x & a_mask_x) == a_mask_x;
   assign first_half = straddle && !a_phase_q;
   assign second_half = straddle && a_phase_q;
   assign credit_ok = EntryCountW'(entry_count) + EntryCountW'(in_flight) < EntryCountW'(EntryDepth);
@@ -218,13 +230,31 @@ module fj_cbuild_spill_pack
     b_row_last_q   <= a_row_last_q && !first_half;
     b_tile_last_q  <= a_tile_last_q && !first_half;
     b_entry_q      <= lookup_entry;
+    b_grid_q       <= a_grid;
   end
 
-  assign b_column_x = ColumnXW'(b_x_q) + ColumnXW'(b_entry_q.x_offset);
+  assign b_mask_x = 6'((7'd1 << b_grid_q.block_x) - 1'b1);
+  assign b_mask_y = 6'((7'd1 << b_grid_q.block_y) - 1'b1);
+  assign b_column_x = ColumnXW'(b_x_q) + ColumnXW'(b_entry_q.x_offset[5:0] & b_mask_x);
   assign b_segment_next = b_column_x[5:0] + (b_two_q ? 6'd2 : 6'd1);
-  assign b_segment_end = (b_segment_next & width_mask) == '0 || b_row_last_q;
-  assign b_row_in_block = (b_y_q[5:0] + b_entry_q.y_offset) & width_mask;
-  assign b_block_row_last = b_row_in_block == width_mask || b_y_q == b_entry_q.last_row;
+  assign b_segment_end = (b_segment_next & b_mask_x) == '0 || b_row_last_q;
+  assign b_row_in_block = (b_y_q[5:0] + b_entry_q.y_offset[5:0]) & b_mask_y;
+  assign b_block_row_last = b_row_in_block == b_mask_y || b_y_q == b_entry_q.last_row;
+
+  // Region offset of the piece's block, in step with stage Q
+  fj_cbuild_spill_index u_index (
+      .clk          (clk),
+      .block_32     (block_32),
+      .x            (b_x_q),
+      .y            (b_y_q),
+      .first_block  (b_entry_q.first_block),
+      .columns      (b_entry_q.columns),
+      .rows         (b_entry_q.rows),
+      .x_offset     (b_entry_q.x_offset),
+      .y_offset     (b_entry_q.y_offset),
+      .grid         (b_grid_q),
+      .region_offset(region_offset)
+  );
 
   // Stage C
   always_ff @(posedge clk) begin
@@ -236,8 +266,9 @@ module fj_cbuild_spill_pack
     c_word_q[0] <= b_word_q[0];
     c_word_q[1] <= b_word_q[1];
     c_two_q <= b_two_q;
-    c_column_q <= ColumnCountW'(block_32 ? b_column_x >> 5 : b_column_x >> 6);
-    c_fresh_q <= b_y_q == '0 && (b_x_q == '0 || (b_column_x[5:0] & width_mask) == '0);
+    c_column_q <= ColumnCountW'(b_column_x >> b_grid_q.block_x);
+    c_fresh_q <= (b_y_q == '0 || b_row_in_block == '0) &&
+        (b_x_q == '0 || (b_column_x[5:0] & b_mask_x) == '0);
     c_block_end_q <= b_segment_end && b_block_row_last;
     c_meta_q <= '{
         progress: b_segment_end && b_block_row_last && b_row_last_q,
@@ -247,9 +278,7 @@ module fj_cbuild_spill_pack
         band: b_band_q,
         rows_done: RowCountW'(b_y_q) + 1'b1
     };
-    c_first_block_q <= b_entry_q.first_block;
     c_slot_base_q <= b_entry_q.slot_base;
-    c_columns_q <= b_entry_q.columns;
   end
 
   // The state comes from the RAM unless the piece starts its column or one of
@@ -281,25 +310,22 @@ module fj_cbuild_spill_pack
   end
 
   always_ff @(posedge clk) begin
-    m_word_q[0]     <= c_word_q[0];
-    m_word_q[1]     <= c_word_q[1];
-    m_two_q         <= c_two_q;
-    m_slot_q        <= c_slot;
-    m_fresh_q       <= c_fresh_q;
-    m_forward1_q    <= c_forward_first;
-    m_forward2_q    <= c_forward_second;
-    m_fresh_block_q <= c_first_block_q + BlockIndexW'(c_column_q);
-    m_columns_q     <= c_columns_q;
-    m_block_end_q   <= c_block_end_q;
-    m_meta_q        <= c_meta_q;
+    m_word_q[0]   <= c_word_q[0];
+    m_word_q[1]   <= c_word_q[1];
+    m_two_q       <= c_two_q;
+    m_slot_q      <= c_slot;
+    m_fresh_q     <= c_fresh_q;
+    m_forward1_q  <= c_forward_first;
+    m_forward2_q  <= c_forward_second;
+    m_block_end_q <= c_block_end_q;
+    m_meta_q      <= c_meta_q;
   end
 
   // Column state, newest first. A write and a read of one word in the same
   // cycle return undefined data, so the update two beats back is forwarded too.
   always_comb begin
     if (m_fresh_q) begin
-      state_in       = '0;
-      state_in.block = m_fresh_block_q;
+      state_in = '0;
     end else if (m_forward1_q) begin
       state_in = w1_state_q;
     end else if (m_forward2_q) begin
@@ -330,8 +356,7 @@ module fj_cbuild_spill_pack
   always_comb begin
     state_next = state_in;
     if (m_block_end_q) begin
-      state_next       = '0;
-      state_next.block = state_in.block + BlockIndexW'(m_columns_q);
+      state_next = '0;
     end else if (complete) begin
       state_next.partial = AxiDataW'(window[WindowW-1:AxiDataW]);
       state_next.fill    = total[FillW-1:0];
@@ -371,7 +396,6 @@ module fj_cbuild_spill_pack
     n_beat_q        <= state_in.beat;
     n_end_first_q   <= end_first;
     n_group_q       <= state_in.group;
-    n_block_q       <= state_in.block;
     n_meta_q        <= m_meta_q;
   end
 
@@ -379,40 +403,49 @@ module fj_cbuild_spill_pack
 
   // Stage O
   always_ff @(posedge clk) begin
-    if (!rst_n) o_valid_q <= 1'b0;
-    else o_valid_q <= n_valid_q;
+    if (!rst_n) begin
+      o_valid_q <= 1'b0;
+      p_valid_q <= 1'b0;
+      q_valid_q <= 1'b0;
+    end else begin
+      o_valid_q <= n_valid_q;
+      p_valid_q <= o_valid_q;
+      q_valid_q <= p_valid_q;
+    end
   end
 
   always_ff @(posedge clk) begin
-    o_slot_q <= n_slot_q;
-    o_second_q <= n_second_q;
-    o_data_first_q <= n_data_first_q;
-    o_data_second_q <= n_data_second_q;
-    o_beat_first_q <= n_beat_q;
-    o_beat_second_q <= n_end_first_q ? '0 : n_beat_q + 1'b1;
-    o_end_first_q <= n_end_first_q;
-    o_block_offset_q <= block_32 ?
-        (addr_t'(n_block_q) << Region32HighShift) + (addr_t'(n_block_q) << Region32LowShift) :
-        (addr_t'(n_block_q) << Region64HighShift) + (addr_t'(n_block_q) << Region64LowShift);
-    o_group_offset_q <= (addr_t'(n_group_q) << 7) + (addr_t'(n_group_q) << 4);
-    o_next_offset_q <= (addr_t'(n_group_next) << 7) + (addr_t'(n_group_next) << 4);
-    o_meta_q <= n_meta_q;
+    o_tail_q <= '{
+        slot: n_slot_q,
+        second: n_second_q,
+        data_first: n_data_first_q,
+        data_second: n_data_second_q,
+        beat_first: n_beat_q,
+        beat_second: n_end_first_q ? '0 : n_beat_q + 1'b1,
+        end_first: n_end_first_q,
+        group_offset: (addr_t'(n_group_q) << 7) + (addr_t'(n_group_q) << 4),
+        next_offset: (addr_t'(n_group_next) << 7) + (addr_t'(n_group_next) << 4),
+        meta: n_meta_q
+    };
+    p_tail_q <= o_tail_q;
+    q_tail_q <= p_tail_q;
   end
 
-  assign o_addr_first = coef_base + o_block_offset_q + o_group_offset_q;
-  assign o_addr_next = coef_base + o_block_offset_q + o_next_offset_q;
+  // Stage Q: addresses
+  assign q_addr_first = coef_base + region_offset + q_tail_q.group_offset;
+  assign q_addr_next = coef_base + region_offset + q_tail_q.next_offset;
 
-  assign o_entry = '{
-          slot: o_slot_q,
-          second: o_second_q,
-          data_first: o_data_first_q,
-          data_second: o_data_second_q,
-          beat_first: o_beat_first_q,
-          beat_second: o_beat_second_q,
-          end_first: o_end_first_q,
-          addr_first: o_addr_first,
-          addr_second: o_end_first_q ? o_addr_next : o_addr_first,
-          meta: o_meta_q
+  assign q_entry = '{
+          slot: q_tail_q.slot,
+          second: q_tail_q.second,
+          data_first: q_tail_q.data_first,
+          data_second: q_tail_q.data_second,
+          beat_first: q_tail_q.beat_first,
+          beat_second: q_tail_q.beat_second,
+          end_first: q_tail_q.end_first,
+          addr_first: q_addr_first,
+          addr_second: q_tail_q.end_first ? q_addr_next : q_addr_first,
+          meta: q_tail_q.meta
       };
 
   // Beat entries. The credit check at stage A leaves room for every piece
@@ -424,9 +457,9 @@ module fj_cbuild_spill_pack
   ) u_entry_fifo (
       .clk        (clk),
       .rst_n      (rst_n),
-      .in_valid   (o_valid_q),
+      .in_valid   (q_valid_q),
       .in_ready   (),
-      .in_data    (o_entry),
+      .in_data    (q_entry),
       .out_valid  (entry_valid),
       .out_ready  (entry_ready),
       .out_data   (entry),
@@ -438,7 +471,7 @@ module fj_cbuild_spill_pack
   /* verilator lint_on PINCONNECTEMPTY */
 
   assign in_flight = InFlightW'(b_valid_q) + InFlightW'(c_valid_q) + InFlightW'(m_valid_q) +
-      InFlightW'(n_valid_q) + InFlightW'(o_valid_q);
+      InFlightW'(n_valid_q) + InFlightW'(o_valid_q) + InFlightW'(p_valid_q) + InFlightW'(q_valid_q);
   assign idle = !a_valid_q && in_flight == '0;
 
 endmodule

@@ -4,10 +4,25 @@ package fj_cbuild_spill_pkg;
 
   // Staging columns. A tile 1024 samples wide with three 4:4:4 components,
   // 32x32 blocks and five levels touches at most 330 block columns at once,
-  // counting the partial columns of odd subband origins.
+  // counting the partial columns of odd subband origins. Small precincts
+  // shrink the blocks, and a frame whose tile needs more columns is refused
+  // at frame start.
   localparam int unsigned StageColumns = 330;
   localparam int unsigned StageColumnW = 9;
-  localparam int unsigned ColumnCountW = 6;
+  localparam int unsigned ColumnCountW = StageColumnW;
+
+  // Block indices within a tile, below the 8192 blocks a tile may have
+  localparam int unsigned TileBlockW = 13;
+
+  // Block and precinct exponents of one resolution on its subband grid
+  localparam int unsigned ExponentW = 4;
+  localparam int unsigned BandOffsetW = CoordW;
+  typedef struct packed {
+    logic [ExponentW-1:0] block_x;
+    logic [ExponentW-1:0] block_y;
+    logic [ExponentW-1:0] precinct_x;
+    logic [ExponentW-1:0] precinct_y;
+  } resolution_grid_t;
 
   // Groups of 64 words in nine beats. The last beat of a group travels with
   // the group, so a column stages at most eight beats in RAM.
@@ -30,7 +45,6 @@ package fj_cbuild_spill_pkg;
   localparam int unsigned SubbandIdW = ComponentW + SubbandIndexW;
   localparam int unsigned SubbandEntries = NumComponents * NumSubbands;
   localparam int unsigned RowCountW = TileHeightW + 1;
-  localparam int unsigned BlockRowW = 7;
 
   localparam int unsigned CoefWordW = $bits(coef_word_t);
   localparam int unsigned PieceBitsW = 2 * CoefWordW;
@@ -39,13 +53,16 @@ package fj_cbuild_spill_pkg;
   typedef logic [StageColumnW-1:0] column_slot_t;
   typedef logic [SubbandIdW-1:0] subband_id_t;
 
-  // Geometry of one subband of the current tile
+  // Geometry of one subband of the current tile. The offsets are the
+  // subband origin modulo the precinct size, whose low bits are its offset
+  // within the first block.
   typedef struct packed {
-    logic [BlockIndexW-1:0]  first_block;
+    logic [TileBlockW-1:0]   first_block;
     column_slot_t            slot_base;
     logic [ColumnCountW-1:0] columns;
-    logic [5:0]              x_offset;
-    logic [5:0]              y_offset;
+    logic [TileHeightW-1:0]  rows;
+    logic [BandOffsetW-1:0]  x_offset;
+    logic [BandOffsetW-1:0]  y_offset;
     logic [TileHeightW-1:0]  last_row;
   } subband_entry_t;
 
@@ -55,7 +72,6 @@ package fj_cbuild_spill_pkg;
     logic [FillW-1:0]       fill;
     logic [BeatIndexW-1:0]  beat;
     logic [GroupIndexW-1:0] group;
-    logic [BlockIndexW-1:0] block;
   } column_state_t;
 
   // What the read-back learns when a group's response returns
@@ -143,6 +159,25 @@ package fj_cbuild_spill_pkg;
   // the high bits never passes the end of the 48 entries
   function automatic subband_id_t subband_slot(subband_id_t id);
     return id > subband_id_t'(SubbandEntries - 1) ? subband_id_t'(SubbandEntries - 1) : id;
+  endfunction
+
+  // Block and precinct exponents of resolution r from its precinct byte
+  // (PPx in bits 3:0, PPy in bits 7:4). Above resolution 0 the precinct
+  // spans 2^(PP - 1) subband samples, and the block is min(xcb, PP - 1).
+  function automatic resolution_grid_t resolution_grid(
+      input logic [7:0] exponents, input logic resolution_zero, input logic block_32);
+    logic [ExponentW-1:0] band_x;
+    logic [ExponentW-1:0] band_y;
+    logic [ExponentW-1:0] nominal;
+    band_x = resolution_zero ? exponents[3:0] : exponents[3:0] - 1'b1;
+    band_y = resolution_zero ? exponents[7:4] : exponents[7:4] - 1'b1;
+    nominal = block_32 ? ExponentW'(5) : ExponentW'(6);
+    resolution_grid = '{
+        block_x: band_x < nominal ? band_x : nominal,
+        block_y: band_y < nominal ? band_y : nominal,
+        precinct_x: band_x,
+        precinct_y: band_y
+    };
   endfunction
 
 endpackage

@@ -1,28 +1,32 @@
-// Step table of the irreversible quantizer. When a 9/7 tile message is
-// presented we read GUARD and the eight step words of its frame context, even
-// while the previous tile still drains, unless the last words read are already
-// this frame's. Once the tile is taken, sixteen restoring dividers form the
-// reciprocals floor(2^35 / (2048 + u)) one quotient bit per cycle, which ends
-// well inside the subband table walk of the geometry.
+// Frame-context words of the presented tile: GUARD, the eight step words of
+// the irreversible quantizer and the two precinct words. When a tile message
+// is presented we read them, even while the previous tile still drains,
+// unless the last words read are already this frame's, and the tile is taken
+// only once they stand. Once a 9/7 tile is taken, sixteen restoring dividers
+// form the reciprocals floor(2^35 / (2048 + u)) one quotient bit per cycle,
+// which ends well inside the subband table walk of the geometry.
 module fj_cbuild_spill_steps
   import fj_pkg::*;
   import fj_regs_pkg::*;
   import fj_cbuild_spill_pkg::*;
 (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
-    input  logic                                 tile_valid,
-    input  channel_t                             tile_channel,
-    input  context_t                             tile_context,
-    input  logic                                 tile_first,
-    input  logic                                 tile_irreversible,
-    input  logic                                 tile_fire,
-           fj_ctx_rd_if.reader                   ctx_rd,
-    output logic                                 ready,
-    output quant_param_t       [NumSubbands-1:0] params
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  logic                                      tile_valid,
+    input  channel_t                                  tile_channel,
+    input  context_t                                  tile_context,
+    input  logic                                      tile_first,
+    input  logic                                      tile_irreversible,
+    input  logic                                      tile_fire,
+           fj_ctx_rd_if.reader                        ctx_rd,
+    output logic                                      words_ready,
+    output logic               [    MaxLevels:0][7:0] precincts,
+    output logic                                      ready,
+    output quant_param_t       [NumSubbands-1:0]      params
 );
 
-  localparam int unsigned FetchWords = StepWords + 1;
+  localparam int unsigned FetchWords = StepWords + 3;
+  localparam int unsigned PrecinctFirst = StepWords + 1;
   localparam int unsigned FetchCountW = $clog2(FetchWords + 1);
   localparam logic [RecipRemainderW-1:0] RemainderStart = RecipRemainderW'(1 << (StepMantissaW - 1));
 
@@ -32,6 +36,7 @@ module fj_cbuild_spill_steps
   context_t                                    words_context_q;
   logic     [     GuardW-1:0]                  guard_q;
   logic     [NumSubbands-1:0][      StepW-1:0] step_q;
+  logic     [    MaxLevels:0][            7:0] precinct_q;
 
   logic                                        hit;
   logic                                        claim;
@@ -56,8 +61,7 @@ module fj_cbuild_spill_steps
   // before it is formed, because the dividers read the step words.
   assign hit = words_valid_q && words_channel_q == tile_channel && words_context_q == tile_context &&
       !tile_first;
-  assign claim = tile_valid && tile_irreversible && !claimed_q && !fetch_active_q && !divide_pending_q &&
-      !divide_active_q;
+  assign claim = tile_valid && !claimed_q && !fetch_active_q && !divide_pending_q && !divide_active_q;
   assign fetch_start = claim && !hit;
 
   always_ff @(posedge clk) begin
@@ -70,12 +74,17 @@ module fj_cbuild_spill_steps
     end
   end
 
-  // Context reads: QUANT, then QSTEP0 to QSTEP7
-  assign ctx_rd.req_valid = fetch_active_q && request_count_q != FetchCountW'(FetchWords);
+  // Context reads: QUANT, QSTEP0 to QSTEP7, PRECINCT0 and PRECINCT1
+  assign ctx_rd.req_valid   = fetch_active_q && request_count_q != FetchCountW'(FetchWords);
   assign ctx_rd.req_channel = words_channel_q;
   assign ctx_rd.req_context = words_context_q;
-  assign ctx_rd.req_word = request_count_q == '0 ? FcQuant :
-      FcQstep0 + ContextWordW'(request_count_q - 1'b1);
+
+  always_comb begin
+    if (request_count_q == '0) ctx_rd.req_word = FcQuant;
+    else if (request_count_q == FetchCountW'(PrecinctFirst)) ctx_rd.req_word = FcPrecinct0;
+    else if (request_count_q == FetchCountW'(PrecinctFirst + 1)) ctx_rd.req_word = FcPrecinct1;
+    else ctx_rd.req_word = FcQstep0 + ContextWordW'(request_count_q - 1'b1);
+  end
   assign response_last = ctx_rd.rsp_valid && response_count_q == FetchCountW'(FetchWords - 1);
 
   always_ff @(posedge clk) begin
@@ -112,12 +121,20 @@ module fj_cbuild_spill_steps
           step_q[2*k+1] <= ctx_rd.rsp_data[2*StepW-1:StepW];
         end
       end
+      if (response_count_q == FetchCountW'(PrecinctFirst)) precinct_q[3:0] <= ctx_rd.rsp_data;
+      if (response_count_q == FetchCountW'(PrecinctFirst + 1)) begin
+        precinct_q[MaxLevels:4] <= ctx_rd.rsp_data[8*(MaxLevels-3)-1:0];
+      end
     end
   end
 
+  // The presented tile may be taken once its frame's words stand
+  assign words_ready = claimed_q && words_valid_q;
+  assign precincts = precinct_q;
+
   // Division sequence of the taken tile
   assign divide_start = divide_pending_q && words_valid_q;
-  assign divide_last  = divide_active_q && divide_count_q == RecipCountW'(RecipW - 1);
+  assign divide_last = divide_active_q && divide_count_q == RecipCountW'(RecipW - 1);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -90,6 +90,7 @@ module fj_dwt
   /* verilator lint_on UNUSEDSIGNAL */
   logic                          clip_valid;
   channel_t                      clip_channel;
+  context_t                      clip_context;
   events_t                       clip_events;
   logic         [NumSources-1:0] source_valid;
   logic         [NumSources-1:0] source_ready;
@@ -389,7 +390,8 @@ module fj_dwt
       .coef_ready    (merge_coef_ready),
       .coef_data     (merge_coef),
       .clip_valid    (clip_valid),
-      .clip_channel  (clip_channel)
+      .clip_channel  (clip_channel),
+      .clip_context  (clip_context)
   );
 
   // Clip event of the tile's channel
@@ -399,6 +401,6 @@ module fj_dwt
   end
 
   assign event_out.valid = clip_valid;
-  assign event_out.data  = '{channel: clip_channel, events: clip_events};
+  assign event_out.data  = '{channel: clip_channel, context_id: clip_context, events: clip_events};
 
 endmodule

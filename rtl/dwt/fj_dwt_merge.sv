@@ -25,7 +25,8 @@ module fj_dwt_merge
     input  logic                          coef_ready,
     output coef_beat_t                    coef_data,
     output logic                          clip_valid,
-    output channel_t                      clip_channel
+    output channel_t                      clip_channel,
+    output context_t                      clip_context
 );
 
   localparam int unsigned SourceW = $clog2(NumSources);
@@ -50,6 +51,7 @@ module fj_dwt_merge
   logic                        finish;
   logic       [NumSources-1:0] token_clip;
   channel_t                    channel_q;
+  context_t                    context_q;
 
   // Sources of a tile
   always_comb begin
@@ -136,7 +138,10 @@ module fj_dwt_merge
 
   // Saturation report of the tile
   always_ff @(posedge clk) begin
-    if (tile_ready) channel_q <= tile.cmd.channel;
+    if (tile_ready) begin
+      channel_q <= tile.cmd.channel;
+      context_q <= tile.cmd.context_id;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -145,7 +150,10 @@ module fj_dwt_merge
   end
 
   always_ff @(posedge clk) begin
-    if (finish) clip_channel <= channel_q;
+    if (finish) begin
+      clip_channel <= channel_q;
+      clip_context <= context_q;
+    end
   end
 
   assign coef_valid = held_valid_q && (take || finish);

@@ -7,4 +7,5 @@ interface fj_event_if;
 
   modport src(output valid, output data);
   modport csr(input valid, input data);
+  modport mon(input valid, input data);
 endinterface

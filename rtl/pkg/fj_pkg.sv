@@ -370,13 +370,16 @@ package fj_pkg;
     logic                  clip;
   } frame_decision_t;
 
-  // Passes kept of one block, rate to t2, in frame order
+  // Passes kept of one block, rate to t2, in frame order. error is set when
+  // the second read of this or an earlier record of the frame failed, after
+  // the decision went out, and makes the frame end with status AXI.
   typedef struct packed {
     channel_t               channel;
     context_t               context_id;
     logic [TileIndexW-1:0]  tile_index;
     logic [BlockIndexW-1:0] block_index;
     logic [PassW-1:0]       kept;
+    logic                   error;
     logic                   tile_last;
   } block_keep_t;
 
@@ -416,9 +419,11 @@ package fj_pkg;
     logic        clip;
   } completion_t;
 
-  // Sticky event report from any unit
+  // Sticky event report from any unit, with the frame context of the tile
+  // or block that raised it
   typedef struct packed {
     channel_t channel;
+    context_t context_id;
     events_t  events;
   } event_t;
 

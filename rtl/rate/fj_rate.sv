@@ -21,7 +21,8 @@ module fj_rate
           fj_stream_if.src    block_keep,
           fj_pulse_if.src     feedback,
           fj_pulse_if.src     poison,
-          fj_stream_if.mon    completion
+          fj_stream_if.mon    completion,
+          fj_event_if.mon     unit_event   [NumEventSources]
 );
 
   localparam int unsigned NumReadWords = 17;
@@ -58,181 +59,193 @@ module fj_rate
     T_FEEDBACK
   } rate_state_e;
 
-  rate_state_e                               state_q;
+  rate_state_e                                            state_q;
 
   // Frame
-  frame_coded_t                              frame_q;
-  logic                                      ready_q;
-  logic                                      accept;
+  frame_coded_t                                           frame_q;
+  logic                                                   ready_q;
+  logic                                                   accept;
 
   // Frame context
-  logic            [    ReadIndexW-1:0]      issue_q;
-  logic            [    ReadIndexW-1:0]      receive_q;
-  logic            [              31:0]      format_word_q;
-  logic            [        CoordW-1:0]      frame_width_q;
-  logic            [        CoordW-1:0]      frame_height_q;
-  logic            [    TileWidthW-1:0]      tile_width_q;
-  logic            [   TileHeightW-1:0]      tile_height_q;
-  logic            [              11:0]      image_x_q;
-  logic            [              11:0]      image_y_q;
-  logic            [              11:0]      tile_x_q;
-  logic            [              11:0]      tile_y_q;
-  logic            [       MaxLevels:0][7:0] precincts_q;
-  logic            [              31:0]      budget_q;
-  logic            [              31:0]      sequence_q;
-  step_table_t                               steps_q;
-  weight_table_t                             weights_q;
-  logic            [               2:0]      step_index;
+  logic            [     ReadIndexW-1:0]                  issue_q;
+  logic            [     ReadIndexW-1:0]                  receive_q;
+  logic            [               31:0]                  format_word_q;
+  logic            [         CoordW-1:0]                  frame_width_q;
+  logic            [         CoordW-1:0]                  frame_height_q;
+  logic            [     TileWidthW-1:0]                  tile_width_q;
+  logic            [    TileHeightW-1:0]                  tile_height_q;
+  logic            [               11:0]                  image_x_q;
+  logic            [               11:0]                  image_y_q;
+  logic            [               11:0]                  tile_x_q;
+  logic            [               11:0]                  tile_y_q;
+  logic            [        MaxLevels:0][            7:0] precincts_q;
+  logic            [               31:0]                  budget_q;
+  logic            [               31:0]                  sequence_q;
+  step_table_t                                            steps_q;
+  weight_table_t                                          weights_q;
+  logic            [                2:0]                  step_index;
 
   // Decoded configuration
-  format_e                                   format;
-  filter_e                                   filter;
-  logic            [        LevelW-1:0]      levels;
-  logic                                      block_32;
-  logic            [        LayerW-1:0]      layers_m1;
-  order_e                                    order;
-  logic                                      tile_parts;
-  logic                                      precincts_coded;
+  format_e                                                format;
+  filter_e                                                filter;
+  logic            [         LevelW-1:0]                  levels;
+  logic                                                   block_32;
+  logic            [         LayerW-1:0]                  layers_m1;
+  order_e                                                 order;
+  logic                                                   tile_parts;
+  logic                                                   precincts_coded;
 
   // Walk and reads
-  logic                                      geometry_start;
-  logic                                      walk_valid;
-  logic                                      walk_ready;
-  rate_block_t                               walk_block;
-  logic            [         CostW-1:0]      empty_units;
-  logic            [              31:0]      precinct_count;
-  logic            [    PartCountW-1:0]      part_count;
-  logic                                      item_valid;
-  logic                                      item_ready;
-  pass_item_t                                item;
+  logic                                                   geometry_start;
+  logic                                                   walk_valid;
+  logic                                                   walk_ready;
+  rate_block_t                                            walk_block;
+  logic            [          CostW-1:0]                  empty_units;
+  logic            [               31:0]                  precinct_count;
+  logic            [     PartCountW-1:0]                  part_count;
+  logic            [          CostW-1:0]                  empty_units_q;
+  logic            [               31:0]                  precinct_count_q;
+  logic            [     PartCountW-1:0]                  part_count_q;
+  logic                                                   item_valid;
+  logic                                                   item_ready;
+  pass_item_t                                             item;
 
   // Hull groups
-  logic                                      trimmed_q;
-  logic                                      trimmed;
-  logic                                      walk_allow;
-  logic                                      group_valid;
-  logic                                      group_has;
-  logic                                      group_final;
-  rate_group_t                               group;
+  logic                                                   trimmed_q;
+  logic                                                   trimmed;
+  logic                                                   walk_allow;
+  logic                                                   group_valid;
+  logic                                                   group_has;
+  logic                                                   group_final;
+  rate_group_t                                            group;
   // The walk block's record address and the last pass entry are not needed
   // once the block is walked
   /* verilator lint_off UNUSEDSIGNAL */
-  pass_item_t                                info;
+  pass_item_t                                             info;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic            [         PassW-1:0]      info_passes;
-  logic            [       LenSumW-1:0]      info_length;
-  logic                                      frame_end;
+  logic            [          PassW-1:0]                  info_passes;
+  logic            [        LenSumW-1:0]                  info_length;
+  logic                                                   frame_end;
 
   // Frame totals, each summed as a low part with its carry and a high part
   // that takes the carry a cycle later
-  logic            [         CostW-1:0]      full_cost_q;
-  logic            [        BytesW-1:0]      coded_length_q;
-  logic                                      full_carry_q;
-  logic                                      length_carry_q;
-  logic                                      add_cost;
-  logic                                      add_length;
-  logic                                      overflow_q;
-  logic                                      error_q;
+  logic            [          CostW-1:0]                  full_cost_q;
+  logic            [         BytesW-1:0]                  coded_length_q;
+  logic                                                   full_carry_q;
+  logic                                                   length_carry_q;
+  logic                                                   add_cost;
+  logic                                                   add_length;
+  logic                                                   overflow_q;
+  logic                                                   error_q;
 
   // Costs and decision
-  logic            [        BytesW-1:0]      main_bytes_q;
-  logic            [        BytesW-1:0]      packets_q;
-  logic            [        BytesW-1:0]      tile_bytes_q;
-  logic            [        BytesW-1:0]      fixed_q;
-  logic signed     [        AllotW-1:0]      margin_q;
-  logic signed     [        AllotW-1:0]      allotment_q;
-  logic                                      high_half_q;
-  logic            [               1:0]      fixed_carry_q;
-  logic            [               1:0]      margin_carry_q;
-  logic            [               3:0]      allot_carry_q;
-  logic            [          LowW+1:0]      fixed_low;
-  logic            [          LowW+1:0]      margin_low;
-  logic            [          LowW+3:0]      allot_low;
-  status_e                                   status_q;
-  logic                                      read_error_q;
-  logic                                      late_error;
-  logic                                      late_error_q;
-  status_e                                   feedback_status;
-  logic                                      search;
-  logic                                      cut_found;
-  logic            [          BinW-1:0]      cut_bin;
-  logic            [         CostW-1:0]      cut_above;
-  logic            [          BinW-1:0]      cut_bin_q;
-  logic            [RemainingHighW-1:0]      remaining_high_q;
-  logic            [              31:0]      remaining_low_q;
-  logic            [         PassW-1:0]      kept_q;
-  logic            [         PassW-1:0]      kept_next;
-  logic                                      fill_next;
-  logic            [              32:0]      fill_low;
-  logic signed     [        AllotW-1:0]      remaining_start;
+  logic            [         BytesW-1:0]                  main_bytes_q;
+  logic            [         BytesW-1:0]                  packets_q;
+  logic            [         BytesW-1:0]                  tile_bytes_q;
+  logic            [         BytesW-1:0]                  fixed_q;
+  logic signed     [         AllotW-1:0]                  margin_q;
+  logic signed     [         AllotW-1:0]                  allotment_q;
+  logic                                                   high_half_q;
+  logic            [                1:0]                  fixed_carry_q;
+  logic            [                1:0]                  margin_carry_q;
+  logic            [                3:0]                  allot_carry_q;
+  logic            [           LowW+1:0]                  fixed_low;
+  logic            [           LowW+1:0]                  margin_low;
+  logic            [           LowW+3:0]                  allot_low;
+  status_e                                                status_q;
+  logic                                                   read_error_q;
+  logic                                                   late_error;
+  logic                                                   late_error_q;
+  status_e                                                feedback_status;
+  logic                                                   search;
+  logic                                                   cut_found;
+  logic            [           BinW-1:0]                  cut_bin;
+  logic            [          CostW-1:0]                  cut_above;
+  logic            [           BinW-1:0]                  cut_bin_q;
+  logic            [ RemainingHighW-1:0]                  remaining_high_q;
+  logic            [               31:0]                  remaining_low_q;
+  logic            [          PassW-1:0]                  kept_q;
+  logic            [          PassW-1:0]                  kept_next;
+  logic                                                   fill_next;
+  logic            [               32:0]                  fill_low;
+  logic            [          CostW-1:0]                  start_cost;
+  logic            [               32:0]                  start_low;
+  logic            [ RemainingHighW-1:0]                  start_high;
+  logic                                                   start_borrow_q;
+
+  // Clip flags of every frame context
+  logic            [    NumChannels-1:0][NumContexts-1:0] clip_q;
+  logic            [NumEventSources-1:0]                  clip_seen_q;
+  frame_ref_t      [NumEventSources-1:0]                  clip_frame_q;
+  logic                                                   decided_transfer;
 
   // Outputs
-  frame_decision_t                           decision;
-  frame_ref_t                                poison_q;
-  block_keep_t                               keep_out;
-  logic                                      keep_out_valid;
-  logic                                      decided_valid_q;
-  logic                                      keep_in_valid;
-  block_keep_t                               keep_in;
-  logic            [    KeepCountW-1:0]      keep_count;
-  logic                                      keep_empty;
+  frame_decision_t                                        decision;
+  frame_ref_t                                             poison_q;
+  block_keep_t                                            keep_out;
+  logic                                                   keep_out_valid;
+  logic                                                   decided_valid_q;
+  logic                                                   keep_in_valid;
+  block_keep_t                                            keep_in;
+  logic            [     KeepCountW-1:0]                  keep_count;
+  logic                                                   keep_empty;
   // The keep queue has room for every block the walk can finish, so its
   // input ready and fill flags are not needed
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                      keep_in_ready;
-  logic                                      keep_full;
-  logic                                      keep_almost_full;
+  logic                                                   keep_in_ready;
+  logic                                                   keep_full;
+  logic                                                   keep_almost_full;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                      feedback_valid_q;
-  rate_feedback_t                            feedback_q;
-  rate_feedback_t                            formed_q;
-  logic                                      formed_valid_q;
-  logic                                      formed_taken;
-  logic                                      poison_valid_q;
+  logic                                                   feedback_valid_q;
+  rate_feedback_t                                         feedback_q;
+  rate_feedback_t                                         formed_q;
+  logic                                                   formed_valid_q;
+  logic                                                   formed_taken;
+  logic                                                   poison_valid_q;
 
   // Division of the kept units by seven, rounded up
-  logic            [       DivideW-1:0]      dividend_q;
+  logic            [        DivideW-1:0]                  dividend_q;
   // The quotient's top bit and the remainder's top bit stay zero, because
   // the kept units fit CostW + 1 bits and the remainder is below seven
   /* verilator lint_off UNUSEDSIGNAL */
-  logic            [       DivideW-1:0]      quotient_q;
-  logic            [               3:0]      remainder_q;
+  logic            [        DivideW-1:0]                  quotient_q;
+  logic            [                3:0]                  remainder_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic            [   DivideStepW-1:0]      divide_step_q;
-  logic            [          LowW-1:0]      kept_low_q;
-  logic                                      kept_borrow_q;
-  logic            [    AllotHighW-1:0]      remaining_top_q;
-  logic            [    AllotHighW-1:0]      kept_high_q;
-  logic            [               1:0]      dividend_carry_q;
-  logic            [            LowW:0]      kept_low;
-  logic            [          LowW+1:0]      dividend_low;
-  logic            [               3:0]      remainder_shift;
+  logic            [    DivideStepW-1:0]                  divide_step_q;
+  logic            [           LowW-1:0]                  kept_low_q;
+  logic                                                   kept_borrow_q;
+  logic            [     AllotHighW-1:0]                  remaining_top_q;
+  logic            [     AllotHighW-1:0]                  kept_high_q;
+  logic            [                1:0]                  dividend_carry_q;
+  logic            [             LowW:0]                  kept_low;
+  logic            [           LowW+1:0]                  dividend_low;
+  logic            [                3:0]                  remainder_shift;
 
   // Feedback held until the frame's completion entry
-  logic                                      done_transfer;
-  logic                                      done_axi;
-  logic                                      early_now;
-  logic                                      early_q;
-  logic                                      early_axi_q;
-  logic                                      pending_pop;
-  logic                                      pending_push;
-  logic                                      direct_send;
-  logic            [   NumChannels-1:0]      pending_valid;
-  logic            [   NumChannels-1:0]      pending_push_channel;
-  logic            [   NumChannels-1:0]      pending_pop_channel;
-  rate_feedback_t  [   NumChannels-1:0]      pending_head;
+  logic                                                   done_transfer;
+  logic                                                   done_axi;
+  logic                                                   early_now;
+  logic                                                   early_q;
+  logic                                                   early_axi_q;
+  logic                                                   pending_pop;
+  logic                                                   pending_push;
+  logic                                                   direct_send;
+  logic            [    NumChannels-1:0]                  pending_valid;
+  logic            [    NumChannels-1:0]                  pending_push_channel;
+  logic            [    NumChannels-1:0]                  pending_pop_channel;
+  rate_feedback_t  [    NumChannels-1:0]                  pending_head;
   // Only the channel and status of a completion matter here
   /* verilator lint_off UNUSEDSIGNAL */
-  completion_t                               done;
+  completion_t                                            done;
   /* verilator lint_on UNUSEDSIGNAL */
   // Each channel has at most two frames between decision and completion, so
   // the pending queues never fill. Their counts go to the checker alone.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic            [   NumChannels-1:0][1:0] pending_count;
-  logic            [   NumChannels-1:0]      pending_in_ready;
-  logic            [   NumChannels-1:0]      pending_full;
-  logic            [   NumChannels-1:0]      pending_empty;
-  logic            [   NumChannels-1:0]      pending_almost_full;
+  logic            [    NumChannels-1:0][            1:0] pending_count;
+  logic            [    NumChannels-1:0]                  pending_in_ready;
+  logic            [    NumChannels-1:0]                  pending_full;
+  logic            [    NumChannels-1:0]                  pending_empty;
+  logic            [    NumChannels-1:0]                  pending_almost_full;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign accept = frame_coded.valid && ready_q;
@@ -434,10 +447,10 @@ module fj_rate
       .item       (item)
   );
 
-  // Walks start at most every other cycle and push their keep WalkDepth
-  // cycles after their last step, so WalkDepth free entries cover every walk
-  // still in the pipeline
-  assign walk_allow = state_q == T_READ1 || keep_count < KeepCountW'(KeepDepth - WalkDepth - 1);
+  // Walks start at most every other cycle and push their keep WalkDepth + 1
+  // cycles after their last step (the walk and the pool's output register),
+  // so WalkDepth + 1 free entries cover every walk still in the pipeline
+  assign walk_allow = state_q == T_READ1 || keep_count < KeepCountW'(KeepDepth - WalkDepth - 2);
 
   fj_rate_hull_pool u_hulls (
       .clk        (clk),
@@ -457,6 +470,17 @@ module fj_rate
       .info_passes(info_passes),
       .info_length(info_length)
   );
+
+  // The walk's totals are final well before the frame's last group, so we
+  // take them into local registers there and keep the geometry's wires out
+  // of the sums that follow. The second walk gives the same totals.
+  always_ff @(posedge clk) begin
+    if (state_q == T_READ1 && frame_end) begin
+      empty_units_q    <= empty_units;
+      precinct_count_q <= precinct_count;
+      part_count_q     <= part_count;
+    end
+  end
 
   // First read: frame totals
   assign add_cost   = state_q == T_READ1 && group_valid && group_has;
@@ -520,15 +544,15 @@ module fj_rate
       (LowW + 2)'(packets_q[LowW-1:0]) + (LowW + 2)'(2);
   assign margin_low = (LowW + 2)'(budget_q[LowW-1:0]) - (LowW + 2)'(fixed_q[LowW-1:0]);
   assign allot_low = ((LowW + 4)'(margin_q[LowW-1:0]) << 3) - (LowW + 4)'(margin_q[LowW-1:0]) -
-      (LowW + 4)'(empty_units[LowW-1:0]);
+      (LowW + 4)'(empty_units_q[LowW-1:0]);
 
   always_ff @(posedge clk) begin
     if (state_q == T_PACKETS) begin
       main_bytes_q <= BytesW'(2 + 40 + 14 + 5) + (format == FORMAT_MONO ? BytesW'(3) : BytesW'(9)) +
           (precincts_coded ? BytesW'(levels) + BytesW'(1) : '0) +
           (BytesW'(levels) * BytesW'(3) + BytesW'(1)) * (filter == FILTER_53 ? BytesW'(1) : BytesW'(2));
-      packets_q <= BytesW'(precinct_count) * (BytesW'(layers_m1) + BytesW'(1));
-      tile_bytes_q <= BytesW'(part_count) * BytesW'(14);
+      packets_q <= BytesW'(precinct_count_q) * (BytesW'(layers_m1) + BytesW'(1));
+      tile_bytes_q <= BytesW'(part_count_q) * BytesW'(14);
     end
     if (state_q == T_FIXED && !high_half_q) begin
       fixed_q[LowW-1:0] <= fixed_low[LowW-1:0];
@@ -552,7 +576,7 @@ module fj_rate
     end
     if (state_q == T_ALLOT && high_half_q) begin
       allotment_q[AllotW-1:LowW] <= (margin_q[AllotW-1:LowW] << 3) - margin_q[AllotW-1:LowW] -
-          AllotHighW'(empty_units[CostW-1:LowW]) + AllotHighW'($signed(allot_carry_q));
+          AllotHighW'(empty_units_q[CostW-1:LowW]) + AllotHighW'($signed(allot_carry_q));
     end
     if (state_q == T_CHECK) trimmed_q <= trimmed;
   end
@@ -595,16 +619,26 @@ module fj_rate
     end
   end
 
-  assign remaining_start = state_q == T_CHECK ? allotment_q - $signed(
-      AllotW'(full_cost_q)
-  ) : allotment_q - $signed(
-      AllotW'(cut_above)
-  );
+  // What is left starts as the allotment less the full cost, or less the
+  // cost above the cut bin. The low 32 bits and their borrow come first and
+  // the borrow reaches the high part a cycle later, in the first cycle of
+  // the decision, long before the second read starts to fill.
+  assign start_cost = state_q == T_CHECK ? full_cost_q : cut_above;
+  assign start_low  = {1'b0, allotment_q[31:0]} - {1'b0, start_cost[31:0]};
+  assign start_high = allotment_q[AllotW-1:32] - RemainingHighW'(start_cost[CostW-1:32]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) start_borrow_q <= 1'b0;
+    else
+      start_borrow_q <= (state_q == T_CHECK || (state_q == T_SEARCH && cut_found)) && start_low[32];
+  end
 
   always_ff @(posedge clk) begin
     if (state_q == T_CHECK || (state_q == T_SEARCH && cut_found)) begin
-      remaining_high_q <= remaining_start[AllotW-1:32];
-      remaining_low_q  <= remaining_start[31:0];
+      remaining_high_q <= start_high;
+      remaining_low_q  <= start_low[31:0];
+    end else if (start_borrow_q) begin
+      remaining_high_q <= remaining_high_q - 1'b1;
     end else if (state_q == T_READ2 && fill_next) begin
       remaining_low_q <= fill_low[31:0];
       if (fill_low[32]) remaining_high_q <= remaining_high_q - 1'b1;
@@ -618,11 +652,42 @@ module fj_rate
     else if (state_q == T_READ2 && group_valid) kept_q <= group_final ? '0 : kept_next;
   end
 
+  // Clip flags. Every clip event of a frame comes before the frame is
+  // decided, because the frame's last block is read back only after its
+  // spill writes have completed. The flag of a frame context is therefore
+  // cleared when its decision is taken, and collects the next frame's events.
+  for (genvar i = 0; i < NumEventSources; i++) begin : g_clip_event
+    always_ff @(posedge clk) begin
+      if (!rst_n) clip_seen_q[i] <= 1'b0;
+      else clip_seen_q[i] <= unit_event[i].valid && unit_event[i].data.events.clip;
+    end
+
+    always_ff @(posedge clk) begin
+      if (unit_event[i].valid) begin
+        clip_frame_q[i].channel    <= unit_event[i].data.channel;
+        clip_frame_q[i].context_id <= unit_event[i].data.context_id;
+      end
+    end
+  end
+
+  assign decided_transfer = decided_valid_q && frame_decided.ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clip_q <= '0;
+    end else begin
+      if (decided_transfer) clip_q[frame_q.channel][frame_q.context_id] <= 1'b0;
+      for (int unsigned i = 0; i < NumEventSources; i++) begin
+        if (clip_seen_q[i]) clip_q[clip_frame_q[i].channel][clip_frame_q[i].context_id] <= 1'b1;
+      end
+    end
+  end
+
   // Decision
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       decided_valid_q <= 1'b0;
-    end else if (decided_valid_q && frame_decided.ready) begin
+    end else if (decided_transfer) begin
       decided_valid_q <= 1'b0;
     end else if ((state_q == T_CHECK && !search) || (state_q == T_SEARCH && cut_found)) begin
       decided_valid_q <= 1'b1;
@@ -637,7 +702,7 @@ module fj_rate
     decision.coded_base     = frame_q.coded_base;
     decision.status         = status_q;
     decision.coder_overflow = !frame_q.poisoned && overflow_q;
-    decision.clip           = 1'b0;
+    decision.clip           = clip_q[frame_q.channel][frame_q.context_id];
   end
 
   assign frame_decided.data = decision;
@@ -657,6 +722,7 @@ module fj_rate
     keep_in.block_index = info.block.block_index;
     keep_in.kept        = late_error || late_error_q ? '0 : kept_next;
     keep_in.tile_last   = info.block.tile_last;
+    keep_in.error       = late_error || late_error_q;
   end
 
   fj_fifo #(
@@ -685,7 +751,7 @@ module fj_rate
   // a cycle after the second read, because the frame's last group can still
   // take from what is left in the read's last cycle.
   assign kept_low = (LowW + 1)'(allotment_q[LowW-1:0]) - (LowW + 1)'(remaining_low_q[LowW-1:0]);
-  assign dividend_low = (LowW + 2)'(empty_units[LowW-1:0]) + (LowW + 2)'(kept_low_q) +
+  assign dividend_low = (LowW + 2)'(empty_units_q[LowW-1:0]) + (LowW + 2)'(kept_low_q) +
       (LowW + 2)'(UnitsPerByte - 1);
 
   always_ff @(posedge clk) begin
@@ -708,7 +774,7 @@ module fj_rate
     end else if (state_q == T_KEPT && high_half_q) begin
       dividend_q[LowW-1:0] <= dividend_low[LowW-1:0];
     end else if (state_q == T_DIVIDEND) begin
-      dividend_q[DivideW-1:LowW] <= DivideHighW'(empty_units[CostW-1:LowW]) +
+      dividend_q[DivideW-1:LowW] <= DivideHighW'(empty_units_q[CostW-1:LowW]) +
           DivideHighW'($signed(kept_high_q)) + DivideHighW'(dividend_carry_q);
     end else if (state_q == T_DIVIDE && divide_step_q != DivideStepW'(DivideW)) begin
       dividend_q    <= dividend_q << 1;
@@ -739,8 +805,10 @@ module fj_rate
 
   // A record read of the second pass that fails comes after the decision
   // went out as OK. We then keep no pass of that block or of any later block
-  // of the frame, so the codestream stays within its budget, poison the
-  // frame and report it with status AXI to the threshold adaptation.
+  // of the frame, so the codestream stays within its budget, mark those
+  // blocks with the error flag so that packet building ends the frame with
+  // AXI, poison the frame and report it with status AXI to the threshold
+  // adaptation.
   assign late_error = state_q == T_READ2 && group_valid && group_final && info.error;
 
   always_ff @(posedge clk) begin

@@ -1,10 +1,11 @@
 // Exact slope comparison of two hull segments, dj * lt >= dt * lj, for signed
 // distortions and unsigned lengths. The distortions arrive as four signed
 // 16-bit-aligned pieces each (the difference of two points taken piece by
-// piece, without carries), and each length is cut into two 11-bit halves, so
-// every multiply is 17 x 12 bits. We then fold the partial products into
-// 16-bit columns and resolve the sign over three stages, so that no stage
-// carries more than about 32 bits.
+// piece, without carries), and each length is cut into two 11-bit halves.
+// Each half is multiplied as a 6-bit and a 5-bit part, so the first stage
+// holds only 17 x 6 multiplies, and the next stage sums the parts of both
+// sides. We then fold the results into 16-bit columns and resolve the sign
+// over three stages, so that no stage carries more than about 32 bits.
 module fj_rate_cross
   import fj_rate_pkg::*;
 (
@@ -17,28 +18,39 @@ module fj_rate_cross
 );
 
   localparam int unsigned HalfW = LenSumW / 2;
+  localparam int unsigned PartLowW = 6;
+  localparam int unsigned PartHighW = HalfW - PartLowW;
+  localparam int unsigned PartProductW = 17 + PartLowW + 1;
   localparam int unsigned ProductW = 17 + HalfW + 1;
   localparam int unsigned ColumnW = ProductW + 1;
   localparam int unsigned PairW = ColumnW + 16 + 1;
   localparam int unsigned Columns = CrossPieces + 1;
 
-  logic signed [HalfW:0] lj_half[2];
-  logic signed [HalfW:0] lt_half[2];
+  logic signed [PartLowW:0] lj_low [2];
+  logic signed [PartLowW:0] lj_high[2];
+  logic signed [PartLowW:0] lt_low [2];
+  logic signed [PartLowW:0] lt_high[2];
 
   for (genvar k = 0; k < 2; k++) begin : g_halves
-    assign lj_half[k] = {1'b0, lj[HalfW*k+:HalfW]};
-    assign lt_half[k] = {1'b0, lt[HalfW*k+:HalfW]};
+    assign lj_low[k]  = {1'b0, lj[HalfW*k+:PartLowW]};
+    assign lj_high[k] = {{(PartLowW - PartHighW + 1) {1'b0}}, lj[HalfW*k+PartLowW+:PartHighW]};
+    assign lt_low[k]  = {1'b0, lt[HalfW*k+:PartLowW]};
+    assign lt_high[k] = {{(PartLowW - PartHighW + 1) {1'b0}}, lt[HalfW*k+PartLowW+:PartHighW]};
   end
 
-  // Stage 1: partial products
-  logic signed [ProductW-1:0] left_q [CrossPieces][2];
-  logic signed [ProductW-1:0] right_q[CrossPieces][2];
+  // Stage 1: partial products of the length parts
+  logic signed [PartProductW-1:0] left_low_q  [CrossPieces][2];
+  logic signed [PartProductW-1:0] left_high_q [CrossPieces][2];
+  logic signed [PartProductW-1:0] right_low_q [CrossPieces][2];
+  logic signed [PartProductW-1:0] right_high_q[CrossPieces][2];
 
   for (genvar i = 0; i < CrossPieces; i++) begin : g_products
     for (genvar k = 0; k < 2; k++) begin : g_half
       always_ff @(posedge clk) begin
-        left_q[i][k]  <= ProductW'($signed(dj[i]) * lt_half[k]);
-        right_q[i][k] <= ProductW'($signed(dt[i]) * lj_half[k]);
+        left_low_q[i][k]   <= PartProductW'($signed(dj[i]) * lt_low[k]);
+        left_high_q[i][k]  <= PartProductW'($signed(dj[i]) * lt_high[k]);
+        right_low_q[i][k]  <= PartProductW'($signed(dt[i]) * lj_low[k]);
+        right_high_q[i][k] <= PartProductW'($signed(dt[i]) * lj_high[k]);
       end
     end
   end
@@ -47,10 +59,23 @@ module fj_rate_cross
   logic signed [ProductW:0] low_q [CrossPieces];
   logic signed [ProductW:0] high_q[CrossPieces];
 
+  function automatic logic signed [ProductW:0] side_difference(
+      input logic signed [PartProductW-1:0] left_low,
+      input logic signed [PartProductW-1:0] left_high,
+      input logic signed [PartProductW-1:0] right_low,
+      input logic signed [PartProductW-1:0] right_high);
+    side_difference = (ProductW + 1)'(left_low) + ((ProductW + 1)'(left_high) <<< PartLowW) -
+        (ProductW + 1)'(right_low) - ((ProductW + 1)'(right_high) <<< PartLowW);
+  endfunction
+
   for (genvar i = 0; i < CrossPieces; i++) begin : g_differences
     always_ff @(posedge clk) begin
-      low_q[i]  <= (ProductW + 1)'(left_q[i][0]) - (ProductW + 1)'(right_q[i][0]);
-      high_q[i] <= (ProductW + 1)'(left_q[i][1]) - (ProductW + 1)'(right_q[i][1]);
+      low_q[i] <= side_difference(
+          left_low_q[i][0], left_high_q[i][0], right_low_q[i][0], right_high_q[i][0]
+      );
+      high_q[i] <= side_difference(
+          left_low_q[i][1], left_high_q[i][1], right_low_q[i][1], right_high_q[i][1]
+      );
     end
   end
 

@@ -130,6 +130,10 @@ module fj_rate_geometry
   logic            [            2:0][GeoW-1:0] sy1_q;
 
   // Precinct cell and band regions
+  logic            [       GeoW-1:0]           cell_column_q;
+  logic            [       GeoW-1:0]           cell_column_next_q;
+  logic            [       GeoW-1:0]           cell_row_q;
+  logic            [       GeoW-1:0]           cell_row_next_q;
   logic            [       GeoW-1:0]           cell_x0;
   logic            [       GeoW-1:0]           cell_y0;
   logic            [       GeoW-1:0]           cell_x1;
@@ -397,11 +401,32 @@ module fj_rate_geometry
     assign filled[b] = rx0_q[b] < rx1_q[b] && ry0_q[b] < ry1_q[b];
   end
 
-  // Precinct cell in subband coordinates
-  assign cell_x0 = (px0_q + GeoW'(kx_q)) << band_ppx_q;
-  assign cell_y0 = (py0_q + GeoW'(ky_q)) << band_ppy_q;
-  assign cell_x1 = (px0_q + GeoW'(kx_q) + 1'b1) << band_ppx_q;
-  assign cell_y1 = (py0_q + GeoW'(ky_q) + 1'b1) << band_ppy_q;
+  // Precinct cell in subband coordinates. The cell's column and row in the
+  // precinct grid, and the ones after them, move with the loop counters, so
+  // the edges need only a shift before the clip.
+  always_ff @(posedge clk) begin
+    if (state_q == G_CHECK || (advance && precinct_last)) begin
+      cell_column_q      <= px0_q;
+      cell_column_next_q <= px0_q + 1'b1;
+      cell_row_q         <= py0_q;
+      cell_row_next_q    <= py0_q + 1'b1;
+    end else if (advance) begin
+      if (kx_q == wide_q - 1'b1) begin
+        cell_column_q      <= px0_q;
+        cell_column_next_q <= px0_q + 1'b1;
+        cell_row_q         <= cell_row_next_q;
+        cell_row_next_q    <= cell_row_next_q + 1'b1;
+      end else begin
+        cell_column_q      <= cell_column_next_q;
+        cell_column_next_q <= cell_column_next_q + 1'b1;
+      end
+    end
+  end
+
+  assign cell_x0 = cell_column_q << band_ppx_q;
+  assign cell_y0 = cell_row_q << band_ppy_q;
+  assign cell_x1 = cell_column_next_q << band_ppx_q;
+  assign cell_y1 = cell_row_next_q << band_ppy_q;
 
   // Block grid of the band in the precinct (Annex B.7)
   logic [  GeoW-1:0] region_x0;

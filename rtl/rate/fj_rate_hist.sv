@@ -29,22 +29,28 @@ module fj_rate_hist
 
   localparam int unsigned WordW = BinLanes * CostW;
   localparam int unsigned LaneSteps = BinLaneW;
+  localparam logic [1:0] PhaseSelect = 2'd0;
+  localparam logic [1:0] PhaseLow = 2'd1;
+  localparam logic [1:0] PhaseHigh = 2'd2;
   localparam int unsigned LowW = CostW / 2;
   localparam int unsigned HighW = CostW - LowW;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     S_IDLE,
     S_GROUPS,
     S_READ,
     S_PREFIX,
     S_LANE,
+    S_PICK,
+    S_SUM,
+    S_SUM_HIGH,
     S_FOUND
   } search_state_e;
 
   search_state_e                    state_q;
 
   // Group totals and the valid bit of every word
-  logic          [       CostW-1:0] total_q         [NumBinGroups];
+  logic          [       CostW-1:0] total_q            [NumBinGroups];
   logic          [NumBinGroups-1:0] word_valid_q;
 
   // Read-modify-write of one bin
@@ -78,13 +84,19 @@ module fj_rate_hist
   logic                             group_hit;
   logic          [   BinGroupW-1:0] cut_group_q;
   logic          [       CostW-1:0] above_group_q;
-  logic          [       CostW-1:0] lane_q          [    BinLanes];
+  logic          [       CostW-1:0] lane_q             [    BinLanes];
+  logic          [       CostW-1:0] partner_q          [    BinLanes];
   logic          [             2:0] prefix_step_q;
-  logic                             prefix_high_q;
+  logic          [             1:0] prefix_phase_q;
   logic          [    BinLanes-1:0] prefix_carry_q;
   logic signed   [      AllotW-1:0] remaining_q;
+  logic                             remaining_borrow_q;
+  logic          [    BinLanes-1:0] lane_greater_q;
   logic          [    BinLaneW-1:0] lane_hit;
   logic          [       CostW-1:0] lane_above;
+  logic          [    BinLaneW-1:0] lane_hit_q;
+  logic          [       CostW-1:0] lane_above_q;
+  logic                             above_carry_q;
   logic                             read_pending_q;
 
   // Updates
@@ -208,11 +220,14 @@ module fj_rate_hist
             sum_step_q <= 1'b0;
           end
         end
-        S_READ:   state_q <= S_PREFIX;
-        S_PREFIX: if (!read_pending_q && prefix_step_q == 3'(LaneSteps)) state_q <= S_LANE;
-        S_LANE:   state_q <= S_FOUND;
-        S_FOUND:  state_q <= S_IDLE;
-        default:  state_q <= S_IDLE;
+        S_READ:     state_q <= S_PREFIX;
+        S_PREFIX:   if (!read_pending_q && prefix_step_q == 3'(LaneSteps)) state_q <= S_LANE;
+        S_LANE:     state_q <= S_PICK;
+        S_PICK:     state_q <= S_SUM;
+        S_SUM:      state_q <= S_SUM_HIGH;
+        S_SUM_HIGH: state_q <= S_FOUND;
+        S_FOUND:    state_q <= S_IDLE;
+        default:    state_q <= S_IDLE;
       endcase
     end
   end
@@ -230,50 +245,95 @@ module fj_rate_hist
       if (group_hit) begin
         cut_group_q   <= group_before_q;
         above_group_q <= sum_before_q;
-        remaining_q   <= allotment - $signed({1'b0, sum_before_q});
       end
     end
   end
 
-  // Suffix sums over the lanes of the cut group, one doubling step every two
-  // cycles, the low halves and their carries first and the high halves next
+  // What is left of the allotment below the cut group, the low half in the
+  // read cycle and the high half with its borrow in the next
+  always_ff @(posedge clk) begin
+    if (state_q == S_READ) begin
+      {remaining_borrow_q, remaining_q[LowW-1:0]} <= (LowW + 1)'(allotment[LowW-1:0]) -
+          (LowW + 1)'(above_group_q[LowW-1:0]);
+    end else if (read_pending_q) begin
+      remaining_q[AllotW-1:LowW] <= allotment[AllotW-1:LowW] -
+          (AllotW - LowW)'(above_group_q[CostW-1:LowW]) - (AllotW - LowW)'(remaining_borrow_q);
+    end
+  end
+
+  // Suffix sums over the lanes of the cut group, one doubling step every
+  // three cycles. The partner of each lane is picked first, so that the
+  // step's wide select does not sit in front of an add. The low halves and
+  // their carries follow, and the high halves last. A lane without a partner
+  // adds zero.
   always_ff @(posedge clk) begin
     if (read_pending_q) begin
       for (int unsigned k = 0; k < BinLanes; k++) begin
         lane_q[k] <= word_valid_q[cut_group_q] ? ram_rdata[k*CostW+:CostW] : '0;
       end
-      prefix_step_q <= '0;
-      prefix_high_q <= 1'b0;
+      prefix_step_q  <= '0;
+      prefix_phase_q <= PhaseSelect;
     end else if (state_q == S_PREFIX && prefix_step_q != 3'(LaneSteps)) begin
       for (int unsigned k = 0; k < BinLanes; k++) begin
-        if (k + (1 << prefix_step_q) < BinLanes) begin
-          if (!prefix_high_q) begin
-            {prefix_carry_q[k], lane_q[k][LowW-1:0]} <= (LowW + 1)'(lane_q[k][LowW-1:0]) +
-                (LowW + 1)'(lane_q[k+(1<<prefix_step_q)][LowW-1:0]);
-          end else begin
-            lane_q[k][CostW-1:LowW] <= lane_q[k][CostW-1:LowW] +
-                lane_q[k+(1<<prefix_step_q)][CostW-1:LowW] + HighW'(prefix_carry_q[k]);
+        case (prefix_phase_q)
+          PhaseSelect: begin
+            partner_q[k] <= '0;
+            for (int unsigned step = 0; step < LaneSteps; step++) begin
+              if (k + (1 << step) < BinLanes) begin
+                if (prefix_step_q == 3'(step)) partner_q[k] <= lane_q[k+(1<<step)];
+              end
+            end
           end
-        end
+          PhaseLow: begin
+            {prefix_carry_q[k], lane_q[k][LowW-1:0]} <= (LowW + 1)'(lane_q[k][LowW-1:0]) +
+                (LowW + 1)'(partner_q[k][LowW-1:0]);
+          end
+          default: begin
+            lane_q[k][CostW-1:LowW] <= lane_q[k][CostW-1:LowW] + partner_q[k][CostW-1:LowW] +
+                HighW'(prefix_carry_q[k]);
+          end
+        endcase
       end
-      prefix_high_q <= !prefix_high_q;
-      if (prefix_high_q) prefix_step_q <= prefix_step_q + 1'b1;
+      if (prefix_phase_q == PhaseHigh) begin
+        prefix_phase_q <= PhaseSelect;
+        prefix_step_q  <= prefix_step_q + 1'b1;
+      end else begin
+        prefix_phase_q <= prefix_phase_q + 1'b1;
+      end
     end
   end
 
-  // The highest lane whose suffix passes what is left of the allotment
+  // The highest lane whose suffix passes what is left of the allotment: the
+  // compares, then the pick, then the cost above the cut bin in two halves
+  always_ff @(posedge clk) begin
+    if (state_q == S_LANE) begin
+      for (int unsigned k = 0; k < BinLanes; k++) begin
+        lane_greater_q[k] <= $signed({1'b0, lane_q[k]}) > remaining_q;
+      end
+    end
+  end
+
   always_comb begin
     lane_hit = '0;
     for (int unsigned k = 0; k < BinLanes; k++) begin
-      if ($signed({1'b0, lane_q[k]}) > remaining_q) lane_hit = BinLaneW'(k);
+      if (lane_greater_q[k]) lane_hit = BinLaneW'(k);
     end
     lane_above = lane_hit == BinLaneW'(BinLanes - 1) ? '0 : lane_q[lane_hit+1'b1];
   end
 
   always_ff @(posedge clk) begin
-    if (state_q == S_LANE) begin
-      cut_bin <= {cut_group_q, lane_hit};
-      above   <= above_group_q + lane_above;
+    if (state_q == S_PICK) begin
+      lane_hit_q   <= lane_hit;
+      lane_above_q <= lane_above;
+    end
+    if (state_q == S_SUM) begin
+      cut_bin <= {cut_group_q, lane_hit_q};
+      {above_carry_q, above[LowW-1:0]} <= (LowW + 1)'(above_group_q[LowW-1:0]) +
+          (LowW + 1)'(lane_above_q[LowW-1:0]);
+    end
+    if (state_q == S_SUM_HIGH) begin
+      above[CostW-1:LowW] <= above_group_q[CostW-1:LowW] + lane_above_q[CostW-1:LowW] +
+          HighW'(above_carry_q);
     end
   end
 

@@ -1,8 +1,8 @@
 // Hull engines working on consecutive blocks side by side. Blocks go to the
 // engines in turn as their items arrive, and the engines walk their groups
-// in the same turn, so the groups leave in frame order. An engine hands the
-// walk turn on as it issues its last walk step, and the walks of two engines
-// follow each other without a gap.
+// in the same turn, so the groups leave in frame order, through one output
+// register. An engine hands the walk turn on as it issues its last walk
+// step, and the walks of two engines follow each other without a gap.
 module fj_rate_hull_pool
   import fj_pkg::*;
   import fj_rate_pkg::*;
@@ -98,26 +98,49 @@ module fj_rate_hull_pool
     end
   end
 
-  // At most one engine has a group out in a cycle, because the walks follow
-  // each other
+  // Group output register. At most one engine has a group out in a cycle,
+  // because the walks follow each other, so the engines' outputs are ORed
+  // under their valids rather than picked in priority.
+  logic                      pick_valid;
+  logic                      pick_has;
+  logic                      pick_final;
+  rate_group_t               pick_group;
+  pass_item_t                pick_info;
+  logic        [  PassW-1:0] pick_passes;
+  logic        [LenSumW-1:0] pick_length;
+
   always_comb begin
-    group_valid = 1'b0;
-    group_has   = 1'b0;
-    group_final = 1'b0;
-    group       = engine_group[0];
-    info        = engine_info[0];
-    info_passes = engine_passes[0];
-    info_length = engine_length[0];
+    pick_valid  = 1'b0;
+    pick_has    = 1'b0;
+    pick_final  = 1'b0;
+    pick_group  = '0;
+    pick_info   = '0;
+    pick_passes = '0;
+    pick_length = '0;
     for (int unsigned h = 0; h < NumHulls; h++) begin
-      if (engine_valid[h]) begin
-        group_valid = 1'b1;
-        group_has   = engine_has[h];
-        group_final = engine_final[h];
-        group       = engine_group[h];
-        info        = engine_info[h];
-        info_passes = engine_passes[h];
-        info_length = engine_length[h];
-      end
+      pick_valid  = pick_valid || engine_valid[h];
+      pick_has    = pick_has || (engine_valid[h] && engine_has[h]);
+      pick_final  = pick_final || (engine_valid[h] && engine_final[h]);
+      pick_group  = pick_group | (engine_valid[h] ? engine_group[h] : '0);
+      pick_info   = pick_info | (engine_valid[h] ? engine_info[h] : '0);
+      pick_passes = pick_passes | (engine_valid[h] ? engine_passes[h] : '0);
+      pick_length = pick_length | (engine_valid[h] ? engine_length[h] : '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) group_valid <= 1'b0;
+    else group_valid <= pick_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick_valid) begin
+      group_has   <= pick_has;
+      group_final <= pick_final;
+      group       <= pick_group;
+      info        <= pick_info;
+      info_passes <= pick_passes;
+      info_length <= pick_length;
     end
   end
 

@@ -1,10 +1,11 @@
 // Frame setup and tile walk of one channel. When its channel has a started
 // frame, the walker reads the frame context, checks the configuration, and
 // walks every tile of the frame once to count the frame's blocks and its
-// largest tile, which the ring sizes are checked against. It then walks the
-// tiles again in raster order and offers each, with its block count and its
-// admission cost, until admission takes it. A setup costs about
-// tiles x (components x (3 levels + 1) + 8) cycles plus 25 for the reads.
+// largest tile, which the ring sizes are checked against, and checks every
+// tile against the block's own limits. It then walks the tiles again in raster
+// order and offers each, with its block count and its admission cost, until
+// admission takes it. A setup costs about tiles x (components x (3 levels + 1)
+// + 9) cycles plus 25 for the reads.
 module fj_sched_walker
   import fj_pkg::*;
   import fj_regs_pkg::*;
@@ -55,6 +56,14 @@ module fj_sched_walker
   localparam int unsigned NumReadWords = 20;
   localparam int unsigned ReadIndexW = 5;
 
+  // Limits of one tile. The packet builder keeps the kept pass counts of at
+  // most 8192 blocks, and the spill stages at most 330 block columns across
+  // every subband of the tile.
+  localparam int unsigned MaxTileBlocks = 8192;
+  localparam int unsigned MaxTileColumns = 330;
+  localparam int unsigned TileBlockCountW = 23;
+  localparam int unsigned TileColumnCountW = 16;
+
   typedef enum logic [3:0] {
     W_IDLE,
     W_READ,
@@ -73,84 +82,86 @@ module fj_sched_walker
     W_FAIL
   } walker_state_e;
 
-  walker_state_e                                   state_q;
-  context_t                                        context_q;
-  logic                                            admitting_q;
+  walker_state_e                                           state_q;
+  context_t                                                context_q;
+  logic                                                    admitting_q;
 
   // Frame context fields
-  logic          [             31:0]               format_word_q;
-  logic          [       CoordW-1:0]               frame_width_q;
-  logic          [       CoordW-1:0]               frame_height_q;
-  logic          [   TileWidthW-1:0]               tile_width_q;
-  logic          [  TileHeightW-1:0]               tile_height_q;
-  logic          [             11:0]               image_x_q;
-  logic          [             11:0]               image_y_q;
-  logic          [             11:0]               tile_x_q;
-  logic          [             11:0]               tile_y_q;
-  logic          [      WeightW-1:0]               weight_q;
-  logic          [         CapW-1:0]               cap_q;
-  ring_cfg_t                                       ring_q;
-  logic          [NumComponents-1:0][AxiAddrW-1:0] plane_q;
-  logic          [NumComponents-1:0][ StrideW-1:0] stride_q;
-  logic          [             31:0]               tag_q;
-  logic          [RegCfgQuantGuardWidth-1:0]       guard_q;
-  logic          [MaxLevels:0][7:0]                precinct_q;
+  logic          [                     31:0]               format_word_q;
+  logic          [               CoordW-1:0]               frame_width_q;
+  logic          [               CoordW-1:0]               frame_height_q;
+  logic          [           TileWidthW-1:0]               tile_width_q;
+  logic          [          TileHeightW-1:0]               tile_height_q;
+  logic          [                     11:0]               image_x_q;
+  logic          [                     11:0]               image_y_q;
+  logic          [                     11:0]               tile_x_q;
+  logic          [                     11:0]               tile_y_q;
+  logic          [              WeightW-1:0]               weight_q;
+  logic          [                 CapW-1:0]               cap_q;
+  ring_cfg_t                                               ring_q;
+  logic          [        NumComponents-1:0][AxiAddrW-1:0] plane_q;
+  logic          [        NumComponents-1:0][ StrideW-1:0] stride_q;
+  logic          [                     31:0]               tag_q;
+  logic          [RegCfgQuantGuardWidth-1:0]               guard_q;
+  logic          [              MaxLevels:0][         7:0] precinct_q;
 
   // Reads
-  logic          [   ReadIndexW-1:0]               issue_q;
-  logic          [   ReadIndexW-1:0]               receive_q;
-  logic                                            read_fire;
+  logic          [           ReadIndexW-1:0]               issue_q;
+  logic          [           ReadIndexW-1:0]               receive_q;
+  logic                                                    read_fire;
 
   // Decoded configuration
-  format_e                                         format;
-  mct_e                                            mct;
-  filter_e                                         filter;
-  logic          [       LevelW-1:0]               levels;
-  logic                                            block_32;
-  logic          [              3:0]               depth;
-  logic          [              2:0]               order;
-  frame_cfg_t                                      cfg;
-  logic                                            config_ok;
-  logic                                            config_ok_q;
+  format_e                                                 format;
+  mct_e                                                    mct;
+  filter_e                                                 filter;
+  logic          [               LevelW-1:0]               levels;
+  logic                                                    block_32;
+  logic          [                      3:0]               depth;
+  logic          [                      2:0]               order;
+  frame_cfg_t                                              cfg;
+  logic                                                    config_ok;
+  logic                                                    config_ok_q;
 
   // Tile grid
-  logic          [        GridW-1:0]               image_x1;
-  logic          [        GridW-1:0]               image_y1;
-  logic          [        GridW-1:0]               column_q;
-  logic          [        GridW-1:0]               row_q;
-  logic          [        GridW-1:0]               column_end;
-  logic          [        GridW-1:0]               row_end;
-  logic                                            column_last;
-  logic                                            row_last;
-  logic          [       CoordW-1:0]               tx0_q;
-  logic          [       CoordW-1:0]               ty0_q;
-  logic          [       CoordW-1:0]               tx1_q;
-  logic          [       CoordW-1:0]               ty1_q;
-  logic                                            column_last_q;
-  logic                                            row_last_q;
-  logic          [   TileIndexW-1:0]               tile_index_q;
-  logic          [   TileCountW-1:0]               tile_count_q;
+  logic          [                GridW-1:0]               image_x1;
+  logic          [                GridW-1:0]               image_y1;
+  logic          [                GridW-1:0]               column_q;
+  logic          [                GridW-1:0]               row_q;
+  logic          [                GridW-1:0]               column_end;
+  logic          [                GridW-1:0]               row_end;
+  logic                                                    column_last;
+  logic                                                    row_last;
+  logic          [               CoordW-1:0]               tx0_q;
+  logic          [               CoordW-1:0]               ty0_q;
+  logic          [               CoordW-1:0]               tx1_q;
+  logic          [               CoordW-1:0]               ty1_q;
+  logic                                                    column_last_q;
+  logic                                                    row_last_q;
+  logic          [           TileIndexW-1:0]               tile_index_q;
+  logic          [           TileCountW-1:0]               tile_count_q;
 
   // Block counts
-  logic                                            blocks_start;
-  logic                                            blocks_done;
-  logic          [  BlockIndexW-1:0]               tile_blocks;
-  logic          [  BlockIndexW-1:0]               tile_blocks_q;
-  logic          [  FrameBlockW-1:0]               total_blocks_q;
-  logic          [  BlockIndexW-1:0]               largest_blocks_q;
-  logic          [        NeedW-1:0]               coef_largest_q;
-  logic          [        NeedW-1:0]               coded_frame_q;
-  logic                                            rings_ok_q;
+  logic                                                    blocks_start;
+  logic                                                    blocks_done;
+  logic          [      TileBlockCountW-1:0]               tile_blocks;
+  logic          [     TileColumnCountW-1:0]               tile_columns;
+  logic          [          BlockIndexW-1:0]               tile_blocks_q;
+  logic          [          FrameBlockW-1:0]               total_blocks_q;
+  logic          [      TileBlockCountW-1:0]               largest_blocks_q;
+  logic                                                    tiles_ok_q;
+  logic          [                NeedW-1:0]               coef_largest_q;
+  logic          [                NeedW-1:0]               coded_frame_q;
+  logic                                                    rings_ok_q;
 
   // Admission cost
-  logic          [        GridW-1:0]               chroma_width;
-  logic          [        GridW+1:0]               width_sum_q;
-  logic          [    TileHeightW:0]               height_q;
-  logic          [             25:0]               area_q;
-  logic          [             31:0]               cost_high_q;
-  logic          [             31:0]               cost_low_q;
-  vtime_t                                          cost_q;
-  logic          [       RecipW-1:0]               recip;
+  logic          [                GridW-1:0]               chroma_width;
+  logic          [                GridW+1:0]               width_sum_q;
+  logic          [            TileHeightW:0]               height_q;
+  logic          [                     25:0]               area_q;
+  logic          [                     31:0]               cost_high_q;
+  logic          [                     31:0]               cost_low_q;
+  vtime_t                                                  cost_q;
+  logic          [               RecipW-1:0]               recip;
 
   assign read_fire = ctx_req_valid && ctx_req_ready;
 
@@ -335,9 +346,11 @@ module fj_sched_walker
     if (levels > LevelW'(MaxLevels)) config_ok = 1'b0;
     // The reversible path needs two guard bits, so no block exceeds Mb planes
     if (filter == FILTER_53 && guard_q < RegCfgQuantGuardWidth'(2)) config_ok = 1'b0;
-    // Packets are built for the default precinct only
-    for (int r = 0; r <= MaxLevels; r++) begin
-      if (LevelW'(r) <= levels && precinct_q[r] != 8'hFF) config_ok = 1'b0;
+    // A precinct exponent of zero is allowed at resolution 0 only
+    for (int r = 1; r <= MaxLevels; r++) begin
+      if (LevelW'(r) <= levels && (precinct_q[r][3:0] == '0 || precinct_q[r][7:4] == '0)) begin
+        config_ok = 1'b0;
+      end
     end
     if (order > 3'd4) config_ok = 1'b0;
     if (frame_width_q == '0 || frame_width_q > CoordW'(4096)) config_ok = 1'b0;
@@ -395,19 +408,24 @@ module fj_sched_walker
   // Blocks of the tile
   assign blocks_start = state_q == W_START;
 
-  fj_sched_blocks u_blocks (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .start   (blocks_start),
-      .x0      (tx0_q),
-      .y0      (ty0_q),
-      .x1      (tx1_q),
-      .y1      (ty1_q),
-      .format  (format),
-      .levels  (levels),
-      .block_32(block_32),
-      .done    (blocks_done),
-      .blocks  (tile_blocks)
+  fj_sched_blocks #(
+      .BlockCountW (TileBlockCountW),
+      .ColumnCountW(TileColumnCountW)
+  ) u_blocks (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .start    (blocks_start),
+      .x0       (tx0_q),
+      .y0       (ty0_q),
+      .x1       (tx1_q),
+      .y1       (ty1_q),
+      .format   (format),
+      .levels   (levels),
+      .block_32 (block_32),
+      .precincts(precinct_q),
+      .done     (blocks_done),
+      .blocks   (tile_blocks),
+      .columns  (tile_columns)
   );
 
   // Frame totals
@@ -416,20 +434,25 @@ module fj_sched_walker
       total_blocks_q   <= '0;
       largest_blocks_q <= '0;
       tile_count_q     <= '0;
+      tiles_ok_q       <= 1'b1;
     end else if (state_q == W_BLOCKS && blocks_done && !admitting_q) begin
       total_blocks_q <= total_blocks_q + FrameBlockW'(tile_blocks);
       if (tile_blocks > largest_blocks_q) largest_blocks_q <= tile_blocks;
+      if (tile_blocks > TileBlockCountW'(MaxTileBlocks) ||
+          tile_columns > TileColumnCountW'(MaxTileColumns)) begin
+        tiles_ok_q <= 1'b0;
+      end
       if (tile_count_q[TileCountW-1] == 1'b0) tile_count_q <= tile_count_q + 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (state_q == W_BLOCKS && blocks_done) tile_blocks_q <= tile_blocks;
+    if (state_q == W_BLOCKS && blocks_done) tile_blocks_q <= BlockIndexW'(tile_blocks);
   end
 
   // Ring sizes against the largest tile and the whole frame. A frame of
   // 65536 tiles or more is rejected too, because its count does not fit the
-  // tile index.
+  // tile index, and so is a frame with a tile beyond the tile limits.
   always_ff @(posedge clk) begin
     if (state_q == W_NEEDS) begin
       coef_largest_q <= coef_bytes(FrameBlockW'(largest_blocks_q), block_32);
@@ -440,7 +463,7 @@ module fj_sched_walker
   always_ff @(posedge clk) begin
     rings_ok_q <= coef_largest_q <= NeedW'(ring_q.coef_size) &&
         coded_frame_q <= NeedW'(ring_q.coded_size) &&
-        tile_count_q[TileCountW-1] == 1'b0;
+        tile_count_q[TileCountW-1] == 1'b0 && tiles_ok_q;
   end
 
   // Admission cost: tile samples over all components times 32768 / weight,

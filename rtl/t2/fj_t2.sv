@@ -4,7 +4,8 @@
 // header, while the body path reads the same records again to find the coded
 // bytes and copies them. Both paths run ahead of the output as far as their
 // buffers allow, so the next packet's records are read while this one's data
-// is copied.
+// is copied. A read error, or a kept count that fj_rate flags because its own
+// record read failed, stops the copy and ends the frame with status AXI.
 module fj_t2
   import fj_pkg::*;
   import fj_t2_pkg::*;
@@ -28,9 +29,11 @@ module fj_t2
   frame_ref_t                                                     frame;
   logic                                                           frame_end;
   logic                                                           read_error_q;
+  logic                                                           failed_q;
   logic                                                           poison_q;
   logic                                                           skip_q;
   logic                                                           read_error_now;
+  logic                                                           keep_error_now;
   logic                                                           frame_first;
 
   // Items
@@ -49,6 +52,7 @@ module fj_t2
 
   // Keep store
   logic          [                           1:0]                 keep_full;
+  logic          [                           1:0]                 keep_error;
   logic          [                           1:0]                 keep_release;
   logic          [                           1:0]                 keep_request;
   logic          [                           1:0]                 keep_buffer;
@@ -202,6 +206,7 @@ module fj_t2
       .keep_ready    (block_keep.ready),
       .keep_data     (block_keep.data),
       .buffer_full   (keep_full),
+      .buffer_error  (keep_error),
       .buffer_release(keep_release),
       .read_request  (keep_request),
       .read_buffer   (keep_buffer),
@@ -236,20 +241,30 @@ module fj_t2
   assign read_error_now = mem_rd.r_valid && mem_rd.r_error;
   assign frame_first = frame_decided.valid && frame_decided.ready;
 
+  // A tile's flagged kept counts count from the tile's start, which always
+  // comes before the frame's FRAME_END
+  assign keep_error_now = item_valid && item_ready && item.kind == ITEM_TILE_START &&
+      keep_error[item.keep_buffer];
+
+  // Only the packet builder's own first read error of a frame is reported as
+  // poison, because fj_rate already knows of its own
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_error_q <= 1'b0;
+      failed_q     <= 1'b0;
       skip_q       <= 1'b0;
       poison_q     <= 1'b0;
     end else begin
       poison_q <= read_error_now && !read_error_q && frame_active;
       if (frame_first) begin
         read_error_q <= 1'b0;
+        failed_q     <= 1'b0;
         skip_q       <= 1'b0;
       end else begin
-        if (read_error_now && frame_active) begin
-          read_error_q <= 1'b1;
-          skip_q       <= 1'b1;
+        if (read_error_now && frame_active) read_error_q <= 1'b1;
+        if ((read_error_now && frame_active) || keep_error_now) begin
+          failed_q <= 1'b1;
+          skip_q   <= 1'b1;
         end
         if (ring_drop.valid && frame_active && ring_drop.data == frame) skip_q <= 1'b1;
       end
@@ -459,7 +474,7 @@ module fj_t2
   fj_t2_emit u_emit (
       .clk         (clk),
       .rst_n       (rst_n),
-      .read_error  (read_error_q),
+      .read_error  (failed_q),
       .header_valid(header_valid),
       .header_ready(header_ready),
       .header      (header),

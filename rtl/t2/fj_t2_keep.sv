@@ -2,7 +2,8 @@
 // packed eight to a word into one of two tile buffers, which alternate tile by
 // tile, so fj_rate can run a tile ahead of packet building. A buffer is full at
 // its tile's last block and free again once both paths have finished the tile. The
-// header and body paths share the read port, the header path first.
+// header and body paths share the read port, the header path first. A buffer
+// also notes whether any of its kept counts came with the error flag.
 module fj_t2_keep
   import fj_pkg::*;
   import fj_t2_pkg::*;
@@ -18,6 +19,7 @@ module fj_t2_keep
     // verilator lint_on UNUSEDSIGNAL
     // buffer state
     output logic        [      1:0] buffer_full,
+    output logic        [      1:0] buffer_error,
     input  logic        [      1:0] buffer_release,
     // lookups, data in the cycle after the grant
     input  logic        [      1:0] read_request,
@@ -29,6 +31,7 @@ module fj_t2_keep
 
   logic                            fill_select_q;
   logic [          1:0]            full_q;
+  logic [          1:0]            error_q;
   logic [KeepLanes-1:0][PassW-1:0] lanes_q;
   logic [KeepLanes-1:0][PassW-1:0] lanes_next;
   logic                            accept;
@@ -62,10 +65,15 @@ module fj_t2_keep
     if (!rst_n) begin
       fill_select_q <= 1'b0;
       full_q        <= '0;
+      error_q       <= '0;
     end else begin
       for (int b = 0; b < 2; b++) begin
-        if (buffer_release[b]) full_q[b] <= 1'b0;
+        if (buffer_release[b]) begin
+          full_q[b]  <= 1'b0;
+          error_q[b] <= 1'b0;
+        end
       end
+      if (accept && keep_data.error) error_q[fill_select_q] <= 1'b1;
       if (accept && keep_data.tile_last) begin
         full_q[fill_select_q] <= 1'b1;
         fill_select_q         <= !fill_select_q;
@@ -74,6 +82,7 @@ module fj_t2_keep
   end
 
   assign buffer_full = full_q;
+  assign buffer_error = error_q;
 
   // Lookups
   assign read_port = !read_request[0];

@@ -1,4 +1,5 @@
-// fj_cbuild on fj_mem: spill, read-back into the slots, fill ports and coder reads against the model
+// fj_cbuild on fj_mem: spill, read-back into the slots, fill ports and coder reads against the model,
+// with the block partition of the model's packet layout, precincts included
 #include <algorithm>
 #include <array>
 #include <cinttypes>
@@ -18,6 +19,7 @@
 #include "fj_model_dwt.h"
 #include "fj_model_frame.h"
 #include "fj_model_spill.h"
+#include "fj_model_t2.h"
 #include "sim.h"
 #include "verilated.h"
 
@@ -239,6 +241,21 @@ std::unique_ptr<Tile> make_tile(const TileSpec& spec, uint64_t coef_base, uint64
   coding.block_log2 = spec.block_log2;
   tile->geometry = model::tile_geometry(image, coding, 0);
 
+  // blocks shrunk and clipped to the precincts, in the layout's geometric order
+  const model::TileLayout layout = model::tile_layout(image, tile->geometry, spec.block_log2, spec.quant.precincts);
+  std::vector<model::CodeBlock> blocks;
+  for (const model::LayoutBlock& placed : layout.blocks) {
+    model::CodeBlock block;
+    block.component = placed.component;
+    block.resolution = placed.resolution;
+    block.band = placed.band;
+    block.precinct = static_cast<int>(placed.precinct);
+    block.area = placed.area;
+    block.geometric_index = static_cast<int64_t>(blocks.size());
+    blocks.push_back(block);
+  }
+  tile->geometry.blocks = std::move(blocks);
+
   // samples, the model's 5/3 transform, then large coefficients where the pattern asks
   std::vector<model::Decomposition> components;
   const int32_t half = 1 << (spec.depth - 1);
@@ -333,13 +350,19 @@ std::unique_ptr<Tile> make_tile(const TileSpec& spec, uint64_t coef_base, uint64
     tile->blocks.push_back(std::move(block));
   }
 
-  char label[160];
+  std::string precincts;
+  for (int r = 0; r <= spec.levels; ++r) {
+    char exponents[8];
+    std::snprintf(exponents, sizeof(exponents), "%s%02x", r == 0 ? "" : ":", spec.quant.precincts[static_cast<size_t>(r)]);
+    precincts += exponents;
+  }
+  char label[200];
   std::snprintf(label, sizeof(label), "ch%u ctx%u tile %u (%" PRId64 "x%" PRId64 " at %" PRId64 ",%" PRId64
-                ", %s, %s, %d levels, %dx%d, %s)",
+                ", %s, %s, %d levels, %dx%d, precincts %s, %s)",
                 spec.channel, spec.context, spec.tile_index, spec.width, spec.height, spec.x0, spec.y0,
                 spec.format == kFormatMono ? "mono" : spec.format == kFormatYuv444 ? "4:4:4" : "4:2:2",
                 spec.irreversible ? "9/7" : "5/3", spec.levels, 1 << spec.block_log2, 1 << spec.block_log2,
-                spec.irreversible ? "quantized words" : pattern_name(spec.pattern));
+                precincts.c_str(), spec.irreversible ? "quantized words" : pattern_name(spec.pattern));
   tile->label = label;
   return tile;
 }
@@ -1066,7 +1089,7 @@ struct Harness {
     spec.first_tile = spec.tile_index == 0;
     const uint64_t coef_base = aligned ? next_coef : next_coef + 16 * rng.range(1, 255);
     const uint64_t coded_base = next_coded + 16 * rng.below(64);
-    if (spec.irreversible) context_port.set(spec.channel, spec.context, spec.quant);
+    context_port.set(spec.channel, spec.context, spec.quant);
     storage.push_back(make_tile(spec, coef_base, coded_base, rng));
     Tile* made = storage.back().get();
     next_coef = (coef_base + made->area_bytes + 0x1fff) & ~uint64_t{0xfff};
@@ -1226,8 +1249,60 @@ QuantSetting quant_setting(Rng& rng, unsigned guard, bool extremes) {
 
 TileSpec irreversible_spec(TileSpec spec, const QuantSetting& setting) {
   spec.irreversible = true;
-  spec.quant = setting;
+  spec.quant.guard = setting.guard;
+  spec.quant.steps = setting.steps;
   return spec;
+}
+
+// Precinct bytes of resolutions 0 to 5 (PPx in bits 3:0, PPy in bits 7:4)
+TileSpec precinct_spec(TileSpec spec, const std::array<uint8_t, 6>& precincts) {
+  spec.quant.precincts = precincts;
+  return spec;
+}
+
+// Staging columns a tile needs (the block columns of every non-empty subband, with the
+// block width shrunk to the precinct), and its block count
+std::pair<int64_t, int64_t> tile_limits(const TileSpec& spec) {
+  model::ImageGeometry image;
+  image.xosiz = spec.x0;
+  image.yosiz = spec.y0;
+  image.xsiz = image.xtsiz = spec.x0 + spec.width;
+  image.ysiz = image.ytsiz = spec.y0 + spec.height;
+  const unsigned component_count = spec.format == kFormatMono ? 1 : 3;
+  for (unsigned c = 0; c < component_count; ++c) {
+    model::ComponentSpec component;
+    component.xr = (spec.format == kFormatYuv422 && c > 0) ? 2 : 1;
+    component.bits = spec.depth;
+    image.components.push_back(component);
+  }
+  model::CodingParams coding;
+  coding.levels = spec.levels;
+  coding.block_log2 = spec.block_log2;
+  const model::TileGeometry geometry = model::tile_geometry(image, coding, 0);
+  int64_t columns = 0;
+  for (const model::TileComponent& component : geometry.components) {
+    for (const model::Subband& subband : component.subbands) {
+      if (subband.area.empty()) continue;
+      const int ppx = spec.quant.precincts[static_cast<size_t>(subband.resolution)] & 0xf;
+      const int width = std::min(spec.block_log2, subband.resolution == 0 ? ppx : ppx - 1);
+      columns += ((subband.area.x1 + (int64_t{1} << width) - 1) >> width) - (subband.area.x0 >> width);
+    }
+  }
+  const int64_t blocks =
+      static_cast<int64_t>(model::tile_layout(image, geometry, spec.block_log2, spec.quant.precincts).blocks.size());
+  return {columns, blocks};
+}
+
+// Random precinct bytes for resolutions 0 to levels, zero exponents only at resolution 0
+std::array<uint8_t, 6> random_precincts(Rng& rng, int levels) {
+  std::array<uint8_t, 6> precincts{0xff, 0xff, 0xff, 0xff, 0xff, 0xff};
+  for (int r = 0; r <= levels; ++r) {
+    const unsigned low = r == 0 ? 0 : 1;
+    const unsigned ppx = rng.chance(0.2) ? 15 : static_cast<unsigned>(rng.range(low, 9));
+    const unsigned ppy = rng.chance(0.2) ? 15 : static_cast<unsigned>(rng.range(low, 9));
+    precincts[static_cast<size_t>(r)] = static_cast<uint8_t>(ppy << 4 | ppx);
+  }
+  return precincts;
 }
 
 // Fill rate at a fixed 400-cycle latency with no backpressure. With held grants the slots wait until
@@ -1285,6 +1360,7 @@ int main(int argc, char** argv) {
   sim.add(memory);
   sim.add(context_port);
   Harness h{sim, memory, context_port, feeder, scheduler, coders, monitor, bench, harness_rng};
+  context_port.require_frames = true;
   sim.reset(10);
 
   // Resets in mid-traffic, then sends a tile from the first cycle after reset.
@@ -1343,6 +1419,12 @@ int main(int argc, char** argv) {
     const QuantSetting setting = quant_setting(h.rng, 2, true);
     if (!h.run({h.tile(irreversible_spec(spec_of(4, 1, 1, 2, 21, 12, kFormatMono, 2, 5, kNoise), setting), false)},
                "small 9/7 tile"))
+      return sim.finish();
+    h.end_phase();
+    if (!h.run({h.tile(precinct_spec(spec_of(5, 0, 3, 1, 22, 13, kFormatMono, 2, 5, kNoise),
+                                     {0x21, 0x32, 0x13, 0xff, 0xff, 0xff}),
+                       false)},
+               "small tile with small precincts"))
       return sim.finish();
     h.end_phase();
     reset_phase(true);
@@ -1420,9 +1502,9 @@ int main(int argc, char** argv) {
     char what[80];
     std::snprintf(what, sizeof(what), "irreversible, three tiles of frame %u on channel 3 context 0", frame);
     if (!h.run(tiles, what)) return sim.finish();
-    sim.check(context_port.reads == fj::cbuild::kStepWords + 1,
+    sim.check(context_port.reads == fj::cbuild::kFrameWords,
               "cbuild: %s: %" PRIu64 " frame-context reads, expected %u", what, context_port.reads,
-              fj::cbuild::kStepWords + 1);
+              fj::cbuild::kFrameWords);
     h.end_phase();
   }
 
@@ -1446,6 +1528,54 @@ int main(int argc, char** argv) {
                                         tile->spec.write_error});
     }
     if (!h.run(tiles, "error ranges")) return sim.finish();
+  }
+  h.end_phase();
+
+  // Small precincts: blocks shrunk to the precinct and clipped on both sides by precincts and
+  // subbands, at every resolution, in 4:2:2 and at odd tile origins, with two tiles of one frame
+  h.traffic(0.2, 400, 4, kSlots);
+  {
+    std::vector<Tile*> tiles;
+    tiles.push_back(h.tile(precinct_spec(spec_of(0, 0, 37, 21, 150, 100, kFormatMono, 5, 6, kNoise),
+                                         {0x55, 0x55, 0x55, 0x55, 0x55, 0x55}),
+                           false));
+    tiles.push_back(h.tile(precinct_spec(spec_of(1, 1, 5, 3, 90, 60, kFormatYuv422, 3, 5, kSmooth),
+                                         {0x23, 0x72, 0x37, 0x66, 0xff, 0xff}),
+                           true));
+    tiles.push_back(h.tile(precinct_spec(spec_of(2, 0, 1, 1, 130, 70, kFormatYuv444, 2, 6, kNoise),
+                                         {0x77, 0x88, 0x98, 0xff, 0xff, 0xff}),
+                           false));
+    tiles.push_back(h.tile(precinct_spec(spec_of(3, 0, 3, 5, 24, 20, kFormatMono, 2, 5, kNoise),
+                                         {0x00, 0x11, 0x21, 0xff, 0xff, 0xff}),
+                           true));
+    const QuantSetting steps = quant_setting(h.rng, 3, false);
+    tiles.push_back(h.tile(precinct_spec(irreversible_spec(spec_of(4, 1, 0, 3, 66, 35, kFormatMono, 4, 5, kNoise),
+                                                           steps),
+                                         {0x34, 0x43, 0x25, 0x52, 0x99, 0xff}),
+                           false));
+    const std::array<uint8_t, 6> shared = {0x44, 0x35, 0x53, 0xff, 0xff, 0xff};
+    tiles.push_back(h.tile(precinct_spec(spec_of(5, 0, 0, 0, 41, 40, kFormatYuv422, 2, 5, kNoise), shared), true));
+    tiles.push_back(h.tile(precinct_spec(spec_of(5, 0, 41, 0, 39, 40, kFormatYuv422, 2, 5, kNoise), shared), false));
+    if (!h.run(tiles, "small precincts")) return sim.finish();
+  }
+  h.end_phase();
+
+  // random precincts, levels, formats and origins within the tile limits of the block
+  h.traffic(0.3, 400, 8, 4 + static_cast<unsigned>(h.rng.below(kSlots - 3)));
+  {
+    std::vector<Tile*> tiles;
+    for (unsigned channel = 0; channel < 4; ++channel) {
+      TileSpec spec;
+      do {
+        const Format format = static_cast<Format>(h.rng.below(3));
+        spec = spec_of(channel, 1, static_cast<int64_t>(h.rng.below(40)), static_cast<int64_t>(h.rng.below(40)),
+                       static_cast<int64_t>(h.rng.range(1, 120)), static_cast<int64_t>(h.rng.range(1, 80)), format,
+                       static_cast<int>(h.rng.below(6)), h.rng.chance(0.5) ? 5 : 6, kNoise);
+        spec = precinct_spec(spec, random_precincts(h.rng, spec.levels));
+      } while (tile_limits(spec).first > 330 || tile_limits(spec).second > 8192);
+      tiles.push_back(h.tile(spec, h.rng.chance(0.5)));
+    }
+    if (!h.run(tiles, "random precincts")) return sim.finish();
   }
   h.end_phase();
 

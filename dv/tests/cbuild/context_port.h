@@ -1,4 +1,4 @@
-// Frame-context read port of fj_csr as the quantizer sees it, with random req_ready
+// Frame-context read port of fj_csr as the spill sees it, with random req_ready
 #pragma once
 
 #include <array>
@@ -14,17 +14,27 @@ namespace fj::cbuild {
 
 constexpr unsigned kContextReadLatency = 3;
 constexpr unsigned kContextWords = 35;
+constexpr unsigned kWordPrecinct0 = 5;
+constexpr unsigned kWordPrecinct1 = 6;
 constexpr unsigned kWordQuant = 7;
 constexpr unsigned kWordQstep0 = 12;
 constexpr unsigned kStepWords = 8;
+// Words the spill reads for every tile it takes: QUANT, QSTEP0 to QSTEP7, PRECINCT0 and PRECINCT1
+constexpr unsigned kFrameWords = kStepWords + 3;
 
-// GUARD and the sixteen step fields of one frame context
+// GUARD, the sixteen step fields and the precinct bytes of one frame context. The
+// precinct bytes start at the reset values of CFG_PRECINCT0 and CFG_PRECINCT1.
 struct QuantSetting {
   unsigned guard = 2;
   std::array<uint16_t, 16> steps{};
+  std::array<uint8_t, 6> precincts{0xff, 0xff, 0xff, 0xff, 0xff, 0xff};
 
   uint32_t word(unsigned index) const {
     if (index == kWordQuant) return guard;
+    if (index == kWordPrecinct0)
+      return uint32_t{precincts[0]} | uint32_t{precincts[1]} << 8 | uint32_t{precincts[2]} << 16 |
+             uint32_t{precincts[3]} << 24;
+    if (index == kWordPrecinct1) return uint32_t{precincts[4]} | uint32_t{precincts[5]} << 8;
     const unsigned k = index - kWordQstep0;
     return uint32_t{steps[2 * k]} | uint32_t{steps[2 * k + 1]} << 16;
   }
@@ -36,6 +46,8 @@ class ContextPort : public Agent {
   ContextPort(Top& top, Checker& checker, Rng rng) : top_(top), checker_(checker), rng_(rng) {}
 
   double stall = 0.0;  // chance that req_ready is low in a cycle
+  // A frame with no setting reads as the reset values unless every frame must be set
+  bool require_frames = false;
   uint64_t reads = 0;
   std::map<std::pair<unsigned, unsigned>, uint64_t> reads_of;  // by (channel, context)
 
@@ -72,12 +84,13 @@ class ContextPort : public Agent {
     ++reads;
     ++reads_of[{channel, context}];
     const auto found = settings_.find({channel, context});
-    checker_.check(found != settings_.end(), "cbuild: context read of channel %u context %u, which has no frame",
-                   channel, context);
-    const bool known = index == kWordQuant || (index >= kWordQstep0 && index < kWordQstep0 + kStepWords);
-    checker_.check(known, "cbuild: context read of word %u, which the quantizer does not use", index);
+    checker_.check(found != settings_.end() || !require_frames,
+                   "cbuild: context read of channel %u context %u, which has no frame", channel, context);
+    const bool known = index == kWordQuant || index == kWordPrecinct0 || index == kWordPrecinct1 ||
+                       (index >= kWordQstep0 && index < kWordQstep0 + kStepWords);
+    checker_.check(known, "cbuild: context read of word %u, which the spill does not use", index);
     uint32_t data = static_cast<uint32_t>(rng_.next());
-    if (found != settings_.end() && known) data = found->second.word(index);
+    if (known) data = found != settings_.end() ? found->second.word(index) : QuantSetting{}.word(index);
     pending_.push_back({tick.cycle + kContextReadLatency, data});
   }
 

@@ -47,7 +47,11 @@ module fj_rate_lint
     // Completions leaving the output unit
     input logic        completion_valid,
     input logic        completion_ready,
-    input completion_t completion_data
+    input completion_t completion_data,
+
+    // Sticky events of the units
+    input logic   [NumEventSources-1:0] event_valid,
+    input event_t [NumEventSources-1:0] event_data
 );
 
   fj_stream_if #(.T(frame_coded_t)) frame_coded ();
@@ -58,6 +62,12 @@ module fj_rate_lint
   fj_stream_if #(.T(completion_t)) completion ();
   fj_ctx_rd_if ctx_rd ();
   fj_mem_rd_if mem_rd ();
+  fj_event_if unit_event[NumEventSources] ();
+
+  for (genvar i = 0; i < NumEventSources; i++) begin : g_event
+    assign unit_event[i].valid = event_valid[i];
+    assign unit_event[i].data  = event_data[i];
+  end
 
   assign frame_coded.valid   = coded_valid;
   assign frame_coded.data    = coded_data;
@@ -107,7 +117,8 @@ module fj_rate_lint
       .block_keep   (block_keep),
       .feedback     (feedback),
       .poison       (poison),
-      .completion   (completion)
+      .completion   (completion),
+      .unit_event   (unit_event)
   );
 
 endmodule

@@ -43,6 +43,7 @@ module fj_rate_tb
     output logic [BlockIndexW-1:0] keep_block_index,
     output logic [      PassW-1:0] keep_kept,
     output logic                   keep_tile_last,
+    output logic                   keep_error,
 
     // feedback and poison
     output logic                feedback_valid,
@@ -60,6 +61,13 @@ module fj_rate_tb
     input logic                completion_ready,
     input logic [ChannelW-1:0] completion_channel,
     input logic [         2:0] completion_status,
+
+    // sticky events of the units
+    input logic [NumEventSources-1:0]               event_valid,
+    input logic [NumEventSources-1:0][ChannelW-1:0] event_channel,
+    input logic [NumEventSources-1:0][ContextW-1:0] event_context,
+    input logic [NumEventSources-1:0]               event_clip,
+    input logic [NumEventSources-1:0]               event_overflow,
 
     // AXI4 master
     output logic                m_axi_awvalid,
@@ -100,6 +108,7 @@ module fj_rate_tb
   fj_pulse_if #(.T(frame_ref_t)) poison ();
   fj_stream_if #(.T(completion_t)) completion ();
   fj_ctx_rd_if ctx_rd ();
+  fj_event_if unit_event[NumEventSources] ();
   fj_mem_rd_if rd[NumReadClients] ();
   fj_mem_wr_if wr[NumWriteClients] ();
 
@@ -128,9 +137,25 @@ module fj_rate_tb
     done.status  = status_e'(completion_status);
   end
 
-  assign completion.valid       = completion_valid;
-  assign completion.ready       = completion_ready;
-  assign completion.data        = done;
+  assign completion.valid = completion_valid;
+  assign completion.ready = completion_ready;
+  assign completion.data  = done;
+
+  // events
+  for (genvar i = 0; i < NumEventSources; i++) begin : g_event
+    event_t unit;
+
+    always_comb begin
+      unit                       = '0;
+      unit.channel               = event_channel[i];
+      unit.context_id            = event_context[i];
+      unit.events.clip           = event_clip[i];
+      unit.events.coder_overflow = event_overflow[i];
+    end
+
+    assign unit_event[i].valid = event_valid[i];
+    assign unit_event[i].data  = unit;
+  end
 
   // frame context
   assign ctx_req_valid          = ctx_rd.req_valid;
@@ -160,6 +185,7 @@ module fj_rate_tb
   assign keep_block_index       = block_keep.data.block_index;
   assign keep_kept              = block_keep.data.kept;
   assign keep_tile_last         = block_keep.data.tile_last;
+  assign keep_error             = block_keep.data.error;
 
   assign feedback_valid         = feedback.valid;
   assign feedback_channel       = feedback.data.channel;
@@ -204,7 +230,8 @@ module fj_rate_tb
       .block_keep   (block_keep),
       .feedback     (feedback),
       .poison       (poison),
-      .completion   (completion)
+      .completion   (completion),
+      .unit_event   (unit_event)
   );
 
   fj_mem u_mem (

@@ -34,6 +34,7 @@ constexpr unsigned kStatusAxi = 3;
 constexpr unsigned kContextLatency = 3;
 constexpr unsigned kSeqWord = 33;
 constexpr unsigned kRecordBytes = 512;
+constexpr unsigned kEventSources = 3;
 const char* const kOrderNames[] = {"LRCP", "RLCP", "RPCL", "PCRL", "CPRL"};
 
 struct Shape {
@@ -73,6 +74,8 @@ struct Frame {
   bool read_error = false;
   bool late_error = false;     // a record read fails in the second read only
   size_t late_block = 0;
+  bool clip = false;           // the front end clipped a coefficient of the frame
+  unsigned clip_events = 0;    // clip events still to send before the frame is offered
   int64_t tile_parts = 0;
   int64_t fixed_bytes = 0;
   std::vector<model::RateBlock> blocks;  // passes cut at the first clear kept bit
@@ -367,8 +370,10 @@ class Bench : public fj::Agent {
 
   void drive(const Tick& tick) override {
     cycle = tick.cycle;
+    drive_events(tick);
     Frame* f = offered();
-    top_.coded_valid = f != nullptr && (!tick.in_reset || present_now);
+    // a frame's clip events all come before the frame is offered, as the front end raises them
+    top_.coded_valid = f != nullptr && f->clip_events == 0 && (!tick.in_reset || present_now);
     if (f) {
       top_.coded_channel = f->channel;
       top_.coded_context = f->context;
@@ -396,6 +401,12 @@ class Bench : public fj::Agent {
       return;
     }
     present_now = false;
+    for (unsigned i = 0; i < kEventSources; ++i) {
+      if (event_frame_[i] && (top_.event_valid >> i & 1u)) {
+        event_frame_[i]->clip_events--;
+        ++clip_events;
+      }
+    }
     Frame* f = offered();
     if (f && top_.coded_valid && top_.coded_ready) {
       f->accepted_cycle = tick.cycle;
@@ -416,6 +427,7 @@ class Bench : public fj::Agent {
   }
 
   void reset() override {
+    event_frame_.fill(nullptr);
     queue.clear();
     decided.clear();
     next_offer_ = 0;
@@ -437,10 +449,54 @@ class Bench : public fj::Agent {
   uint64_t axi_completions = 0;
   uint64_t axi_overrides = 0;       // OK frames reported with AXI from their completion
   uint64_t early_completions = 0;   // completions ahead of the frame's last block keep
+  uint64_t clip_events = 0;
+  uint64_t other_events = 0;
+  uint64_t clip_decisions = 0;
+  uint64_t clear_decisions = 0;
   std::function<bool(const char*)> unknown;
 
  private:
   Frame* offered() { return next_offer_ < queue.size() ? queue[next_offer_] : nullptr; }
+
+  // Clip events of frames not yet offered, on random sources and sometimes on several in one
+  // cycle, among coder-overflow events without the clip bit for any frame context
+  void drive_events(const Tick& tick) {
+    uint32_t valid = 0, clip = 0, overflow = 0, channels = 0, contexts = 0;
+    event_frame_.fill(nullptr);
+    for (unsigned i = 0; i < kEventSources && !tick.in_reset; ++i) {
+      unsigned channel = 0, context = 0;
+      std::vector<Frame*> waiting;
+      for (size_t k = next_offer_; k < queue.size(); ++k)
+        if (queue[k]->clip_events > 0) waiting.push_back(queue[k]);
+      if (!waiting.empty() && rng_.chance(0.3)) {
+        Frame* f = waiting[rng_.below(waiting.size())];
+        // two sources may name one frame in a cycle, but never more events than it has left
+        unsigned taken = 0;
+        for (unsigned j = 0; j < i; ++j) taken += event_frame_[j] == f ? 1 : 0;
+        if (taken >= f->clip_events) continue;
+        event_frame_[i] = f;
+        channel = f->channel;
+        context = f->context;
+        clip |= 1u << i;
+        overflow |= (rng_.chance(0.2) ? 1u : 0u) << i;
+      } else if (rng_.chance(0.05)) {
+        channel = static_cast<unsigned>(rng_.below(8));
+        context = static_cast<unsigned>(rng_.below(2));
+        overflow |= 1u << i;
+        ++other_events;
+      } else {
+        continue;
+      }
+      valid |= 1u << i;
+      channels |= channel << (3 * i);
+      contexts |= context << i;
+    }
+    top_.event_valid = valid;
+    top_.event_clip = clip;
+    top_.event_overflow = overflow;
+    top_.event_channel = channels;
+    top_.event_context = contexts;
+  }
 
   // The oldest decided frame of some channel whose completion is due
   Frame* next_completion() {
@@ -477,7 +533,9 @@ class Bench : public fj::Agent {
     if (!f->read_error)
       checker_.check(top_.decided_coder_overflow == overflow, "frame seq %u: coder_overflow %u, expected %u",
                      f->sequence, top_.decided_coder_overflow, overflow);
-    checker_.check(top_.decided_clip == 0, "clip set");
+    checker_.check(top_.decided_clip == f->clip, "frame seq %u (channel %u context %u, status %u): clip %u, expected %u",
+                   f->sequence, f->channel, f->context, f->status, top_.decided_clip, f->clip);
+    ++(f->clip ? clip_decisions : clear_decisions);
     f->decided = true;
     // Some completions come before the frame's last block keep, most after it
     f->completion_axi = rng_.chance(completion_axi);
@@ -506,6 +564,9 @@ class Bench : public fj::Agent {
                    "keep %zu: tile %u block %u, expected tile %u block %u", b, top_.keep_tile_index,
                    top_.keep_block_index, f->tile_of[b], f->index_of[b]);
     checker_.check(top_.keep_tile_last == f->tile_last[b], "keep %zu: tile_last %u", b, top_.keep_tile_last);
+    const bool error = f->late_error && b >= f->late_block;
+    checker_.check(top_.keep_error == error, "frame seq %u block %zu: error %u, expected %u", f->sequence, b,
+                   top_.keep_error, error);
     const int expected = f->late_error && b >= f->late_block ? 0 : f->result.kept[b];
     checker_.check(top_.keep_kept == static_cast<unsigned>(expected),
                    "frame seq %u block %zu (tile %u block %u, %zu passes): kept %u, expected %d", f->sequence, b,
@@ -572,6 +633,7 @@ class Bench : public fj::Agent {
   fj::AxiMem& memory_;
   size_t next_offer_ = 0;
   Frame* completing_ = nullptr;
+  std::array<Frame*, kEventSources> event_frame_{};
 };
 
 struct Harness {
@@ -607,6 +669,8 @@ struct Harness {
     f->coded_base = next_base;
     f->poisoned = poisoned;
     f->read_error = read_error;
+    f->clip = rng.chance(0.4);
+    f->clip_events = f->clip ? 1 + static_cast<unsigned>(rng.below(4)) : 0;
     build_frame(*f, rng, memory, fill, budget, from_cost);
     next_base += static_cast<uint32_t>(f->blocks.size()) * 12800 + 4096;
     if (next_base > 0x30000000) next_base = 0x100000;
@@ -755,6 +819,9 @@ int main(int argc, char** argv) {
     h.live.clear();
     memory.config().errors.clear();
     Frame* after = h.frame(random_shape(h.rng, true), Fill::kFull, 0, true);
+    // offered in the first cycle, so it has no clip event to wait for
+    after->clip = false;
+    after->clip_events = 0;
     bench.present_now = true;
     sim.release_reset();
     const uint64_t first_cycle = sim.cycle();
@@ -904,6 +971,10 @@ int main(int argc, char** argv) {
               bench.axi_completions, bench.axi_overrides, bench.early_completions);
   sim.check(bench.axi_overrides > 0 && bench.early_completions > 0,
             "no OK frame completed with AXI, or no completion came ahead of its frame's keeps");
+  std::printf("rate: %" PRIu64 " clip events, %" PRIu64 " other events, %" PRIu64 " frames decided with CLIP and %" PRIu64
+              " without\n",
+              bench.clip_events, bench.other_events, bench.clip_decisions, bench.clear_decisions);
+  sim.check(bench.clip_decisions > 0 && bench.clear_decisions > 0, "no frame decided with CLIP, or none without");
 
   if (h.blocks_decided > 0)
     std::printf("rate: %" PRIu64 " blocks decided in %" PRIu64 " cycles\n", h.blocks_decided, h.cycles_deciding);

@@ -24,6 +24,7 @@ module fj_t2_tb
     input  logic [ TileIndexW-1:0] keep_tile_index,
     input  logic [BlockIndexW-1:0] keep_block_index,
     input  logic [      PassW-1:0] keep_kept,
+    input  logic                   keep_error,
     input  logic                   keep_tile_last,
 
     // frame-context reads
@@ -126,6 +127,7 @@ module fj_t2_tb
           tile_index: keep_tile_index,
           block_index: keep_block_index,
           kept: keep_kept,
+          error: keep_error,
           tile_last: keep_tile_last
       };
   assign keep_ready = block_keep.ready;

@@ -72,6 +72,11 @@ struct FrameCase {
   uint64_t blocks = 0;
   bool drop = false;          // ring_drop after a few data chunks
   bool read_error = false;    // one record read fails
+  // fj_rate's second record read failed at this (tile, block): it and every later block come
+  // flagged, with no pass kept
+  bool keep_error = false;
+  unsigned error_tile = 0;
+  unsigned error_block = 0;
   uint64_t error_address = 0;
 };
 
@@ -146,6 +151,7 @@ class Source : public fj::Agent {
       top_.keep_tile_index = keep.tile;
       top_.keep_block_index = keep.block;
       top_.keep_kept = keep.kept;
+      top_.keep_error = keep.error;
       top_.keep_tile_last = keep.tile_last;
     }
 
@@ -166,9 +172,13 @@ class Source : public fj::Agent {
       if (frame->status == kStatusOk) {
         for (unsigned t = 0; t < frame->tiles; ++t) {
           const std::vector<unsigned>& kept = frame->kept[t];
-          for (size_t b = 0; b < kept.size(); ++b)
-            keeps_.push_back(Keep{frame->channel, frame->context, t, static_cast<unsigned>(b), kept[b],
+          for (size_t b = 0; b < kept.size(); ++b) {
+            const bool flagged = frame->keep_error && (t > frame->error_tile ||
+                                                       (t == frame->error_tile && b >= frame->error_block));
+            keeps_.push_back(Keep{frame->channel, frame->context, t, static_cast<unsigned>(b),
+                                  flagged ? 0u : kept[b], flagged,
                                   b + 1 == kept.size()});
+          }
         }
       }
       frames.pop_front();
@@ -186,6 +196,7 @@ class Source : public fj::Agent {
  private:
   struct Keep {
     unsigned channel, context, tile, block, kept;
+    bool error;
     bool tile_last;
   };
   struct Response {
@@ -633,14 +644,14 @@ class Bench {
         bytes.insert(bytes.end(), chunks[at].bytes.begin(), chunks[at].bytes.end());
         ++at;
       }
-      if (!frame.drop && !frame.read_error) {
+      if (!frame.drop && !frame.read_error && !frame.keep_error) {
         sim_.check(seen_offsets == part_offsets, "case %s tile %u: %zu PART_START chunks, expected %zu at the model's offsets",
                    name, t, seen_offsets.size(), part_offsets.size());
       } else {
         sim_.check(seen_offsets.size() == part_offsets.size(), "case %s tile %u: %zu PART_START chunks, expected %zu",
                    name, t, seen_offsets.size(), part_offsets.size());
       }
-      if (!frame.drop && !frame.read_error) {
+      if (!frame.drop && !frame.read_error && !frame.keep_error) {
         const std::vector<uint8_t>& expected = frame.expected[t];
         size_t first = 0;
         while (first < bytes.size() && first < expected.size() && bytes[first] == expected[first]) ++first;
@@ -693,7 +704,7 @@ class Bench {
       ++at;
     }
     if (!expect_kind(kChunkFrameEnd, "FRAME_END")) return;
-    const unsigned status = frame.read_error ? kStatusAxi : frame.status;
+    const unsigned status = frame.read_error || frame.keep_error ? kStatusAxi : frame.status;
     sim_.check(chunks[at].status == status, "case %s: FRAME_END status %u, expected %u", name, chunks[at].status,
                status);
     sim_.check(chunks[at].overflow == frame.overflow && chunks[at].clip == frame.clip,
@@ -880,6 +891,24 @@ int main(int argc, char** argv) {
       frame->error_address = bench.last_tile_record(*frame, s);
       bench.run(*frame);
     }
+    // fj_rate flags the kept counts from a block of the second tile on, then from the last block of
+    // the last tile alone; each frame ends with AXI and the next one of its context is whole again
+    FrameCase* flagged = make("keep_error", s, 3, 0);
+    if (flagged) {
+      flagged->keep_error = true;
+      flagged->error_tile = 1;
+      flagged->error_block = static_cast<unsigned>(flagged->kept[1].size() / 2);
+      bench.run(*flagged);
+    }
+    FrameCase* flagged_last = make("keep_error_last_block", s, 3, 0);
+    if (flagged_last) {
+      flagged_last->keep_error = true;
+      flagged_last->error_tile = flagged_last->tiles - 1;
+      flagged_last->error_block = static_cast<unsigned>(flagged_last->kept.back().size() - 1);
+      bench.run(*flagged_last);
+    }
+    const FrameCase* after_flagged = make("after_keep_error", s, 3, 0);
+    if (after_flagged) bench.run(*after_flagged);
     FrameCase* dropped = make("ring_drop", s, 7, 0);
     if (dropped) {
       dropped->drop = true;

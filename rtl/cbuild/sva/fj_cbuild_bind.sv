@@ -59,6 +59,12 @@ bind fj_cbuild_spill_steps fj_cbuild_spill_steps_chk u_steps_chk (
     .tile_irreversible(tile_irreversible),
     .claimed          (claimed_q),
     .claim            (claim),
+    .words_ready      (words_ready),
+    .tile_first       (tile_first),
+    .tile_channel     (tile_channel),
+    .tile_context     (tile_context),
+    .words_channel    (words_channel_q),
+    .words_context    (words_context_q),
     .fetch_active     (fetch_active_q),
     .req_valid        (ctx_rd.req_valid),
     .req_ready        (ctx_rd.req_ready),
@@ -148,9 +154,9 @@ bind fj_cbuild_slots fj_cbuild_slots_chk u_slots_chk (
 );
 
 bind fj_cbuild_readback_fetch fj_cbuild_readback_fetch_chk u_fetch_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .free       (free_q),
-    .free_count (free_count_q),
-    .held       (held)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .free      (free_q),
+    .free_count(free_count_q),
+    .held      (held)
 );

@@ -27,5 +27,9 @@ bind fj_rate fj_rate_chk u_rate_chk (
     .done_channel  (done.channel),
     .early_now     (early_now),
     .early_noted   (early_q),
-    .frame_channel (frame_q.channel)
+    .frame_channel (frame_q.channel),
+    .frame_context (frame_q.context_id),
+    .frame_active  (state_q != T_IDLE),
+    .clip_seen     (clip_seen_q),
+    .clip_frame    (clip_frame_q)
 );

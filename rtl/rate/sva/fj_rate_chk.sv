@@ -6,31 +6,35 @@ module fj_rate_chk
     input logic clk,
     input logic rst_n,
 
-    input logic                                   coded_ready,
-    input logic                                   decided_valid,
-    input logic                                   decided_ready,
-    input frame_decision_t                        decided_data,
-    input logic                                   keep_valid,
-    input logic                                   keep_ready,
-    input block_keep_t                            keep_data,
-    input logic                                   feedback_valid,
-    input logic                                   poison_valid,
-    input logic                                   ar_valid,
-    input logic                                   ar_ready,
-    input logic            [    MemLenW-1:0]      ar_len,
-    input addr_t                                  ar_addr,
-    input logic                                   r_ready,
-    input logic                                   in_read2,
-    input logic                                   ok_decided,
-    input logic            [            8:0]      pass_free,
-    input logic            [            5:0]      header_used,
-    input logic            [NumChannels-1:0]      pending_push,
-    input logic            [NumChannels-1:0][1:0] pending_count,
-    input logic                                   done_transfer,
-    input channel_t                               done_channel,
-    input logic                                   early_now,
-    input logic                                   early_noted,
-    input channel_t                               frame_channel
+    input logic                                       coded_ready,
+    input logic                                       decided_valid,
+    input logic                                       decided_ready,
+    input frame_decision_t                            decided_data,
+    input logic                                       keep_valid,
+    input logic                                       keep_ready,
+    input block_keep_t                                keep_data,
+    input logic                                       feedback_valid,
+    input logic                                       poison_valid,
+    input logic                                       ar_valid,
+    input logic                                       ar_ready,
+    input logic            [        MemLenW-1:0]      ar_len,
+    input addr_t                                      ar_addr,
+    input logic                                       r_ready,
+    input logic                                       in_read2,
+    input logic                                       ok_decided,
+    input logic            [                8:0]      pass_free,
+    input logic            [                5:0]      header_used,
+    input logic            [    NumChannels-1:0]      pending_push,
+    input logic            [    NumChannels-1:0][1:0] pending_count,
+    input logic                                       done_transfer,
+    input channel_t                                   done_channel,
+    input logic                                       early_now,
+    input logic                                       early_noted,
+    input channel_t                                   frame_channel,
+    input context_t                                   frame_context,
+    input logic                                       frame_active,
+    input logic            [NumEventSources-1:0]      clip_seen,
+    input frame_ref_t      [NumEventSources-1:0]      clip_frame
 );
 
   fj_handshake_chk #(
@@ -104,6 +108,21 @@ module fj_rate_chk
     a_pending_overflow :
     assert property (@(posedge clk) disable iff (!rst_n) pending_push[c] |-> pending_count[c] < 2'd2)
     else $error("%m: feedback pushed with two frames pending");
+  end
+
+  // The clip flag is read at the decision and cleared with it, so no clip
+  // event may name a frame once the frame is in hand here
+  for (genvar i = 0; i < NumEventSources; i++) begin : g_clip
+    a_clip_before_frame :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        clip_seen[i] && frame_active |->
+        clip_frame[i].channel != frame_channel || clip_frame[i].context_id != frame_context)
+    else
+      $error(
+          "%m: clip event of channel %0d context %0d after its frame reached rate control",
+          clip_frame[i].channel,
+          clip_frame[i].context_id
+      );
   end
 
   a_pending_underflow :

@@ -11,6 +11,7 @@ module fj_t2_chk
     input logic                         keep_valid,
     input logic                         keep_ready,
     input logic       [BlockIndexW-1:0] keep_block,
+    input logic                         keep_error_now,
     input logic                         ar_valid,
     input logic                         ar_ready,
     input addr_t                        ar_addr,
@@ -63,5 +64,23 @@ module fj_t2_chk
 
   assert property (@(posedge clk) disable iff (!rst_n) (keep_release & ~keep_full) == '0)
   else $error("fj_t2: keep buffer released while not full");
+
+  // A frame that started a tile with flagged kept counts ends with status AXI
+  logic flagged_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flagged_q <= 1'b0;
+    end else if (chunk_valid && chunk_ready && chunk.chunk == CHUNK_FRAME_END) begin
+      flagged_q <= 1'b0;
+    end else if (keep_error_now) begin
+      flagged_q <= 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   chunk_valid && chunk.chunk == CHUNK_FRAME_END && flagged_q |->
+                   chunk.status == STATUS_AXI)
+  else $error("fj_t2: frame with flagged kept counts ends with status %0d", chunk.status);
 
 endmodule
