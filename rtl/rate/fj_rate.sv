@@ -221,6 +221,11 @@ module fj_rate
   logic            [           LowW+1:0]                  dividend_low;
   logic            [                3:0]                  remainder_shift;
 
+  // Coded bytes of the frame
+  logic            [         BytesW-1:0]                  coded_total_q;
+  logic                                                   coded_total_carry_q;
+  logic            [             LowW:0]                  coded_total_low;
+
   // Feedback held until the frame's completion entry
   logic                                                   done_transfer;
   logic                                                   done_axi;
@@ -789,6 +794,21 @@ module fj_rate
     end
   end
 
+  // Coded bytes of the frame, formed while the margin is, from the fixed
+  // costs and the summed pass lengths
+  assign coded_total_low = (LowW + 1)'(fixed_q[LowW-1:0]) + (LowW + 1)'(coded_length_q[LowW-1:0]);
+
+  always_ff @(posedge clk) begin
+    if (state_q == T_MARGIN && !high_half_q) begin
+      coded_total_q[LowW-1:0] <= coded_total_low[LowW-1:0];
+      coded_total_carry_q     <= coded_total_low[LowW];
+    end
+    if (state_q == T_MARGIN && high_half_q) begin
+      coded_total_q[BytesW-1:LowW] <= fixed_q[BytesW-1:LowW] + coded_length_q[BytesW-1:LowW] +
+          BytesHighW'(coded_total_carry_q);
+    end
+  end
+
   // Feedback, once per decided frame
   function automatic logic [31:0] saturate(input logic [BytesW-1:0] bytes);
     saturate = bytes > BytesW'(32'hffff_ffff) ? 32'hffff_ffff : bytes[31:0];
@@ -833,12 +853,9 @@ module fj_rate
       formed_q.channel <= frame_q.channel;
       formed_q.sequence_number <= sequence_q;
       formed_q.status <= feedback_status;
-      formed_q.coded_bytes <= feedback_status == STATUS_AXI ? '0 : saturate(
-          fixed_q + coded_length_q
-      );
-      formed_q.final_bytes <= feedback_status == STATUS_OK ? saturate(
-          fixed_q + BytesW'(quotient_q)
-      ) : '0;
+      formed_q.coded_bytes <= feedback_status == STATUS_AXI ? '0 : saturate(coded_total_q);
+      // The final bytes of a frame decided OK are within its 32-bit budget
+      formed_q.final_bytes <= feedback_status == STATUS_OK ? fixed_q[31:0] + quotient_q[31:0] : '0;
     end
   end
 

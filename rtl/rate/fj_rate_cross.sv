@@ -2,8 +2,8 @@
 // distortions and unsigned lengths. The distortions arrive as four signed
 // 16-bit-aligned pieces each (the difference of two points taken piece by
 // piece, without carries), and each length is cut into two 11-bit halves.
-// Each half is multiplied as a 6-bit and a 5-bit part, so the first stage
-// holds only 17 x 6 multiplies, and the next stage sums the parts of both
+// Each half is multiplied in parts of 4, 4 and 3 bits, so the first stage
+// holds only 17 x 4 multiplies, and the next stage sums the parts of both
 // sides. We then fold the results into 16-bit columns and resolve the sign
 // over three stages, so that no stage carries more than about 32 bits.
 module fj_rate_cross
@@ -18,39 +18,37 @@ module fj_rate_cross
 );
 
   localparam int unsigned HalfW = LenSumW / 2;
-  localparam int unsigned PartLowW = 6;
-  localparam int unsigned PartHighW = HalfW - PartLowW;
-  localparam int unsigned PartProductW = 17 + PartLowW + 1;
+  localparam int unsigned NumParts = 3;
+  localparam int unsigned PartW = 4;
+  localparam int unsigned PartProductW = 17 + PartW + 1;
   localparam int unsigned ProductW = 17 + HalfW + 1;
   localparam int unsigned ColumnW = ProductW + 1;
   localparam int unsigned PairW = ColumnW + 16 + 1;
   localparam int unsigned Columns = CrossPieces + 1;
 
-  logic signed [PartLowW:0] lj_low [2];
-  logic signed [PartLowW:0] lj_high[2];
-  logic signed [PartLowW:0] lt_low [2];
-  logic signed [PartLowW:0] lt_high[2];
+  logic [1:0][NumParts-1:0][PartW:0] lj_part;
+  logic [1:0][NumParts-1:0][PartW:0] lt_part;
 
   for (genvar k = 0; k < 2; k++) begin : g_halves
-    assign lj_low[k]  = {1'b0, lj[HalfW*k+:PartLowW]};
-    assign lj_high[k] = {{(PartLowW - PartHighW + 1) {1'b0}}, lj[HalfW*k+PartLowW+:PartHighW]};
-    assign lt_low[k]  = {1'b0, lt[HalfW*k+:PartLowW]};
-    assign lt_high[k] = {{(PartLowW - PartHighW + 1) {1'b0}}, lt[HalfW*k+PartLowW+:PartHighW]};
+    for (genvar p = 0; p < NumParts; p++) begin : g_parts
+      localparam int unsigned Width = p == NumParts - 1 ? HalfW - PartW * (NumParts - 1) : PartW;
+
+      assign lj_part[k][p] = (PartW + 1)'(lj[HalfW*k+PartW*p+:Width]);
+      assign lt_part[k][p] = (PartW + 1)'(lt[HalfW*k+PartW*p+:Width]);
+    end
   end
 
   // Stage 1: partial products of the length parts
-  logic signed [PartProductW-1:0] left_low_q  [CrossPieces][2];
-  logic signed [PartProductW-1:0] left_high_q [CrossPieces][2];
-  logic signed [PartProductW-1:0] right_low_q [CrossPieces][2];
-  logic signed [PartProductW-1:0] right_high_q[CrossPieces][2];
+  logic [1:0][NumParts-1:0][PartProductW-1:0] left_q [CrossPieces];
+  logic [1:0][NumParts-1:0][PartProductW-1:0] right_q[CrossPieces];
 
   for (genvar i = 0; i < CrossPieces; i++) begin : g_products
     for (genvar k = 0; k < 2; k++) begin : g_half
-      always_ff @(posedge clk) begin
-        left_low_q[i][k]   <= PartProductW'($signed(dj[i]) * lt_low[k]);
-        left_high_q[i][k]  <= PartProductW'($signed(dj[i]) * lt_high[k]);
-        right_low_q[i][k]  <= PartProductW'($signed(dt[i]) * lj_low[k]);
-        right_high_q[i][k] <= PartProductW'($signed(dt[i]) * lj_high[k]);
+      for (genvar p = 0; p < NumParts; p++) begin : g_part
+        always_ff @(posedge clk) begin
+          left_q[i][k][p]  <= PartProductW'($signed(dj[i]) * $signed(lt_part[k][p]));
+          right_q[i][k][p] <= PartProductW'($signed(dt[i]) * $signed(lj_part[k][p]));
+        end
       end
     end
   end
@@ -60,22 +58,19 @@ module fj_rate_cross
   logic signed [ProductW:0] high_q[CrossPieces];
 
   function automatic logic signed [ProductW:0] side_difference(
-      input logic signed [PartProductW-1:0] left_low,
-      input logic signed [PartProductW-1:0] left_high,
-      input logic signed [PartProductW-1:0] right_low,
-      input logic signed [PartProductW-1:0] right_high);
-    side_difference = (ProductW + 1)'(left_low) + ((ProductW + 1)'(left_high) <<< PartLowW) -
-        (ProductW + 1)'(right_low) - ((ProductW + 1)'(right_high) <<< PartLowW);
+      input logic [NumParts-1:0][PartProductW-1:0] left,
+      input logic [NumParts-1:0][PartProductW-1:0] right);
+    side_difference = '0;
+    for (int unsigned p = 0; p < NumParts; p++) begin
+      side_difference = side_difference + ((ProductW + 1)'($signed(left[p])) <<< (PartW * p)) -
+          ((ProductW + 1)'($signed(right[p])) <<< (PartW * p));
+    end
   endfunction
 
   for (genvar i = 0; i < CrossPieces; i++) begin : g_differences
     always_ff @(posedge clk) begin
-      low_q[i] <= side_difference(
-          left_low_q[i][0], left_high_q[i][0], right_low_q[i][0], right_high_q[i][0]
-      );
-      high_q[i] <= side_difference(
-          left_low_q[i][1], left_high_q[i][1], right_low_q[i][1], right_high_q[i][1]
-      );
+      low_q[i]  <= side_difference(left_q[i][0], right_q[i][0]);
+      high_q[i] <= side_difference(left_q[i][1], right_q[i][1]);
     end
   end
 

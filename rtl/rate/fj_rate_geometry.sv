@@ -47,6 +47,7 @@ module fj_rate_geometry
   localparam int unsigned CountW = 13;
   localparam int unsigned LowW = 20;
   localparam int unsigned PrecinctLowW = 16;
+  localparam int unsigned EmptyTopLsb = LowW + (CostW - LowW) / 2;
 
   typedef enum logic [3:0] {
     G_IDLE,
@@ -168,6 +169,7 @@ module fj_rate_geometry
   logic            [    HeaderW-1:0]           units_q;
   logic                                        units_valid_q;
   logic                                        empty_carry_q;
+  logic                                        empty_mid_carry_q;
 
   assign out_free        = !out_valid_q || block_ready;
   assign emit            = state_q == G_BLOCKS && (!hold_valid_q || out_free);
@@ -562,7 +564,9 @@ module fj_rate_geometry
       ((first_band_q && bx_q == '0 && by_q == '0) ? HeaderW'(UnitsPerByte) * (HeaderW'(layers_m1) + 1'b1) : '0);
 
   // The empty units of a block are added a cycle after it leaves, the low
-  // part first and its carry into the high part a cycle later
+  // part first, its carry into the middle part a cycle later and the middle
+  // part's carry into the top part a cycle after that. Synthesis builds such
+  // increments as ripple chains, so each part is kept short.
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
       units_valid_q <= 1'b0;
@@ -579,14 +583,18 @@ module fj_rate_geometry
   // cycles apart, so the late carry never meets the next one.
   always_ff @(posedge clk) begin
     if (start) begin
-      empty_q          <= '0;
-      precinct_q       <= '0;
-      empty_carry_q    <= 1'b0;
-      precinct_carry_q <= 1'b0;
+      empty_q           <= '0;
+      precinct_q        <= '0;
+      empty_carry_q     <= 1'b0;
+      empty_mid_carry_q <= 1'b0;
+      precinct_carry_q  <= 1'b0;
     end else begin
       {empty_carry_q, empty_q[LowW-1:0]} <= (LowW + 1)'(empty_q[LowW-1:0]) +
           (units_valid_q ? (LowW + 1)'(units_q) : '0);
-      empty_q[CostW-1:LowW] <= empty_q[CostW-1:LowW] + (CostW - LowW)'(empty_carry_q);
+      {empty_mid_carry_q, empty_q[EmptyTopLsb-1:LowW]} <= (EmptyTopLsb - LowW + 1)'(
+          empty_q[EmptyTopLsb-1:LowW]) + (EmptyTopLsb - LowW + 1)'(empty_carry_q);
+      empty_q[CostW-1:EmptyTopLsb] <= empty_q[CostW-1:EmptyTopLsb] +
+          (CostW - EmptyTopLsb)'(empty_mid_carry_q);
       precinct_carry_q <= 1'b0;
       if (state_q == G_PRECINCT && band_q == '0) begin
         {precinct_carry_q, precinct_q[PrecinctLowW-1:0]} <= (PrecinctLowW + 1)'(precinct_q[PrecinctLowW-1:0]) + 1'b1;
