@@ -102,7 +102,14 @@ module fj_fifo
     end
 
     assign out_valid = rst_n && nonempty_q;
-    assign out_data  = memory[read_ptr_q];
+
+    // Past the last entry, where no pointer goes, the read gives zero rather
+    // than a value that synthesis is free to choose
+    if (DEPTH == 2 ** PtrWidth) begin : g_read
+      assign out_data = memory[read_ptr_q];
+    end else begin : g_read_in_range
+      assign out_data = read_ptr_q <= PtrWidth'(DEPTH - 1) ? memory[read_ptr_q] : '0;
+    end
 
   end else if (!UseRam) begin : g_flops_head
     // The head entry lives in its own register and the other DEPTH - 1 in
@@ -116,6 +123,7 @@ module fj_fifo
     logic [ArrayPtrWidth-1:0] read_ptr_q;
     logic [        WIDTH-1:0] head_q;
     logic                     head_valid_q;
+    logic [        WIDTH-1:0] array_head;
     logic                     array_empty;
     logic                     push_head;
     logic                     push_array;
@@ -125,6 +133,13 @@ module fj_fifo
       return pointer == ArrayPtrWidth'(ArrayDepth - 1) ? '0 : pointer + 1'b1;
     endfunction
 
+    // Past the last entry, where no pointer goes, the read gives zero
+    if (ArrayDepth == 2 ** ArrayPtrWidth) begin : g_read
+      assign array_head = memory[read_ptr_q];
+    end else begin : g_read_in_range
+      assign array_head = read_ptr_q <= ArrayPtrWidth'(ArrayDepth - 1) ? memory[read_ptr_q] : '0;
+    end
+
     assign array_empty = count_q <= CountWidth'(1);
     assign push_head   = push && array_empty && (!head_valid_q || pop);
     assign push_array  = push && !push_head;
@@ -133,7 +148,7 @@ module fj_fifo
     always_ff @(posedge clk) begin
       if (push_array) memory[write_ptr_q] <= in_data;
       if (push_head) head_q <= in_data;
-      else if (pop_array) head_q <= memory[read_ptr_q];
+      else if (pop_array) head_q <= array_head;
     end
 
     always_ff @(posedge clk) begin

@@ -305,7 +305,8 @@ module fj_dwt
     end
 
     fj_dwt_level #(
-        .LEVEL(l + 1)
+        .LEVEL     (l + 1),
+        .FIFO_DEPTH(l == 0 ? Level1FifoDepth : DeepFifoDepth)
     ) u_level (
         .clk       (clk),
         .rst_n     (rst_n),

@@ -122,7 +122,8 @@ module fj_dwt_level
 
   fj_dwt_vert #(
       .WORDS_PER_LINE(WordsPerLine),
-      .ROOM_W        (CountW)
+      .ROOM_W        (CountW),
+      .OVERLAP       (LEVEL == 1)
   ) u_vert (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -324,7 +325,7 @@ module fj_dwt_level
       .WIDTH($bits(merge_entry_t)),
       .DEPTH(FIFO_DEPTH),
       .OUTPUT_REG(1'b1),
-      .STORAGE("flops"),
+      .STORAGE("auto"),
       .ALMOST_FULL_LEVEL(AlmostFullLevel)
   ) u_low_fifo (
       .clk        (clk),
@@ -345,7 +346,7 @@ module fj_dwt_level
       .WIDTH($bits(merge_entry_t)),
       .DEPTH(FIFO_DEPTH),
       .OUTPUT_REG(1'b1),
-      .STORAGE("flops"),
+      .STORAGE("auto"),
       .ALMOST_FULL_LEVEL(AlmostFullLevel)
   ) u_high_fifo (
       .clk        (clk),
@@ -373,7 +374,7 @@ module fj_dwt_level
         .WIDTH($bits(line_beat_t)),
         .DEPTH(FIFO_DEPTH),
         .OUTPUT_REG(1'b1),
-        .STORAGE("flops"),
+        .STORAGE("auto"),
         .ALMOST_FULL_LEVEL(AlmostFullLevel)
     ) u_ll_fifo (
         .clk        (clk),

@@ -12,6 +12,12 @@ package fj_dwt_pkg;
   localparam int unsigned LineCountW = TileHeightW;
   localparam int unsigned QueueDepth = 2;
 
+  // Output FIFOs of each level. The merge finishes a tile only once its
+  // deepest level has drained, so level 1 holds the next tile's beats for
+  // that long. Its FIFOs go to RAM macros, the deeper levels' stay in flops.
+  localparam int unsigned Level1FifoDepth = 512;
+  localparam int unsigned DeepFifoDepth = 32;
+
   // Merge sources: low and high streams of every level, then the zero-level path
   localparam int unsigned NumSources = 2 * MaxLevels + 1;
   localparam int unsigned BypassSource = 2 * MaxLevels;

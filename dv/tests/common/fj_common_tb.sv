@@ -64,7 +64,14 @@ module fj_common_tb #(
   localparam int unsigned FifoDepth[FifoCount] = '{5, 7, 16, 3, 300, 1, 48, 12};
   localparam bit FifoOutputReg[FifoCount] = '{1'b0, 1'b1, 1'b0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b0};
   localparam string FifoStorage[FifoCount] = '{
-      "auto", "auto", "auto", "ram", "auto", "auto", "flops", "auto"
+      "auto",
+      "auto",
+      "auto",
+      "ram",
+      "auto",
+      "auto",
+      "flops",
+      "auto"
   };
   localparam int unsigned FifoAlmostFull[FifoCount] = '{4, 5, 12, 2, 290, 1, 28, 11};
 

@@ -920,9 +920,9 @@ int main(int argc, char** argv) {
 
   sim.reset(10);
 
-  // +line_cost=1: intake cost per line on tiles at the origin, where every line is whole words. The 64-
-  // and 128-wide tiles must take at least 1.9 samples per cycle. The short run leaves out the 1024-wide
-  // tiles.
+  // +line_cost=1: intake cost per line on tiles at the origin, where every line is whole words, then
+  // frames of back-to-back tiles. The 64- and 128-wide tiles must take at least 1.9 samples per cycle.
+  // The short run leaves out the 1024-wide tiles.
   uint64_t line_cost = 0;
   sim.plusarg("line_cost", line_cost);
   uint64_t short_run = 0;
@@ -949,6 +949,44 @@ int main(int argc, char** argv) {
                     width, name, rate, double(span - busy) / double(spec.height));
         if ((width == 64 || width == 128) && rate < 1.9)
           sim.error("dwt rate: %" PRId64 "-wide mono %s takes %.3f samples per cycle, below 1.9", width, name, rate);
+      }
+    }
+
+    // Frames of back-to-back tiles: the intake rate from the first tile's first sample to the last
+    // tile's last, and to its last coefficient
+    struct FrameShape {
+      int64_t width;
+      int64_t height;
+      Format format;
+      int tiles;
+    };
+    const FrameShape shapes[] = {{128, 96, kFormatYuv444, 4}, {1024, 16, kFormatMono, 16}, {64, 64, kFormatMono, 8}};
+    for (const Filter filter : {kFilter53, kFilter97}) {
+      for (const FrameShape& shape : shapes) {
+        if (short_run && shape.width > 128) continue;
+        traffic(0.0, 0.0, 0.0, 0.0);
+        source.traffic.wait_for_accept = false;
+        std::vector<TilePtr> tiles;
+        for (int i = 0; i < shape.tiles; ++i) {
+          TileSpec spec;
+          spec.width = shape.width;
+          spec.height = shape.height;
+          spec.format = shape.format;
+          spec.levels = 5;
+          spec.bits = 10;
+          spec.filter = filter;
+          tiles.push_back(make_tile(spec, rng));
+        }
+        const char* name = filter == kFilter97 ? "9/7" : "5/3";
+        if (!bench.run(tiles, "frame rate")) continue;
+        uint64_t samples = 0;
+        for (const TilePtr& tile : tiles) samples += tile->samples;
+        const uint64_t span = tiles.back()->last_sample_cycle - tiles.front()->first_sample_cycle + 1;
+        const uint64_t total = tiles.back()->last_coef_cycle - tiles.front()->first_sample_cycle + 1;
+        std::printf("dwt rate: %d tiles of %" PRId64 "x%" PRId64 " %s %s: %.3f samples per cycle (%.3f to the last "
+                    "coefficient)\n",
+                    shape.tiles, shape.width, shape.height, shape.format == kFormatMono ? "mono" : "three-component",
+                    name, double(samples) / double(span), double(samples) / double(total));
       }
     }
     report();
@@ -1144,6 +1182,25 @@ int main(int argc, char** argv) {
     bench.run(tiles, "back to back");
   }
 
+  // back to back with no gaps, so each tile's flush runs under the next tile's first lines: tall tiles
+  // followed by short ones that emit from their first line, the filter kept for two tiles and then
+  // changed, odd and even origins
+  {
+    traffic(0.0, 0.0, 0.0, 0.0);
+    source.traffic.wait_for_accept = false;
+    std::vector<TilePtr> tiles;
+    const int64_t short_heights[] = {1, 2, 3, 4, 5, 9};
+    for (int i = 0; i < 12; ++i) {
+      const int64_t width = 1 + static_cast<int64_t>(rng.below(100));
+      const int64_t height = i % 2 == 0 ? 20 + static_cast<int64_t>(rng.below(20)) : short_heights[(i / 2) % 6];
+      tiles.push_back(make_tile(with(spec_of(rng, width, height, format_at(i), 1 + i % 5, Pattern::Random,
+                                             random_bits(), i),
+                                     (i / 2) % 2),
+                                rng));
+    }
+    bench.run(tiles, "flush overlap");
+  }
+
   // random mix in groups, each with its own traffic. Seed 1 measures the rate instead, which keeps the
   // slowest run of the four-state simulator short.
   const bool measure_rate = sim.seed() == 1;
@@ -1156,7 +1213,9 @@ int main(int argc, char** argv) {
       const int filter = static_cast<int>(rng.below(2));
       const int bits = !filter && rng.chance(0.2) ? 13 : random_bits();
       const int64_t width = 1 + static_cast<int64_t>(rng.below(rng.chance(0.2) ? 1024 : 160));
-      const int64_t height = 1 + static_cast<int64_t>(rng.below(std::max<uint64_t>(1, 6000 / width)));
+      // about 6000 samples, within the 2048-line tile height of the specification
+      const int64_t height =
+          1 + static_cast<int64_t>(rng.below(std::min<uint64_t>(2048, std::max<uint64_t>(1, 6000 / width))));
       tiles.push_back(make_tile(with(spec_of(rng, width, height, format, static_cast<int>(rng.below(6)), pattern,
                                              bits, static_cast<int>(rng.below(4))),
                                      filter),

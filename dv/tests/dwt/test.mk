@@ -7,11 +7,11 @@ dwt_unit_SEEDS  := 1 2 3
 dwt_unit_CYCLES := 4000000
 dwt_unit_ARGS   :=
 
-# Intake cost per line of narrow tiles, and the 1.9 samples per cycle floor
+# Intake cost per line of narrow tiles, the 1.9 samples per cycle floor, and multi-tile frames
 TESTS += dwt_rate
 dwt_rate_TOP    := fj_dwt_tb
 dwt_rate_F      := dv/tests/dwt/tb.f
 dwt_rate_CPP    := $(dwt_unit_CPP)
 dwt_rate_SEEDS  := 1
-dwt_rate_CYCLES := 1000000
+dwt_rate_CYCLES := 3000000
 dwt_rate_ARGS   := +line_cost=1

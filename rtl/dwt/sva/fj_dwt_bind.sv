@@ -67,48 +67,79 @@ bind fj_dwt_horz97 fj_dwt_horz97_chk u_horz97_chk (
 bind fj_dwt_vert fj_dwt_vert_chk u_vert_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .issue(issue),
-    .data_op(mode_q == MODE_DATA),
-    .line_done(line_done),
+    .issue(data_issue),
+    .line_done(data_built.line_done),
     .word_index(word_index_q),
     .fill(input_fill),
     .word_line_first(word_first_q.line_first),
-    .geom(geom),
-    .tile_end_taken (consume_word && (word_first_q.tile_end || word_pair_q && word_second_q.tile_end)),
-    .comp(comp),
+    .geom(data_geom),
+    .tile_end_taken(tile_switch),
+    .comp(data_comp),
     .desc(desc),
     .line_count(line_count_q),
-    .temporal_read(valid_q[0] && op_q.read_temporal),
+    .temporal_read({temporal_ce[1] && !temporal_we[1], temporal_ce[0] && !temporal_we[0]}),
     .temporal_write(temporal_we),
-    .data_read(valid_q[0] && op_q.read_data),
+    .data_read({data_ce[1] && !data_we[1], data_ce[0] && !data_we[0]}),
     .data_write(data_we),
     .write53(write53 && (v5_q.write_temporal || v5_q.write_data)),
     .write97(write97_valid && (write97.write_temporal || write97.write_data)),
-    .desc_valid(desc_valid)
+    .desc_valid(desc_valid),
+    .flush_issue(flush_issue),
+    .flush_bank(flush_bank_q),
+    .data_bank(bank_q),
+    .flush_active(flush_active_q),
+    .data_emit(data_issue && data_built.op.emit),
+    .issue_phase(phase_q),
+    .issue_bank(decided.bank),
+    .issue_any(issue)
 );
 
-// Line buffers are never read where this tile has not written, and the first
-// tile after power-up sees every such read
+// Line buffers are never read where no tile has written since power-up, and
+// the first tile on each bank sees every such read
 bind fj_dwt_vert fj_ram_chk #(
     .DEPTH(Depth),
     .CHECK_UNWRITTEN(1'b1)
-) u_temporal_written_chk (
+) u_temporal0_written_chk (
     .clk       (clk),
     .rst_n     (rst_n),
-    .read_en   (temporal_ce && !temporal_we),
-    .read_addr (temporal_addr),
-    .write_en  (temporal_ce && temporal_we),
-    .write_addr(temporal_addr)
+    .read_en   (temporal_ce[0] && !temporal_we[0]),
+    .read_addr (temporal_addr[0]),
+    .write_en  (temporal_ce[0] && temporal_we[0]),
+    .write_addr(temporal_addr[0])
 );
 
 bind fj_dwt_vert fj_ram_chk #(
     .DEPTH(Depth),
     .CHECK_UNWRITTEN(1'b1)
-) u_data_written_chk (
+) u_temporal1_written_chk (
     .clk       (clk),
     .rst_n     (rst_n),
-    .read_en   (data_ce && !data_we),
-    .read_addr (data_addr),
-    .write_en  (data_ce && data_we),
-    .write_addr(data_addr)
+    .read_en   (temporal_ce[1] && !temporal_we[1]),
+    .read_addr (temporal_addr[1]),
+    .write_en  (temporal_ce[1] && temporal_we[1]),
+    .write_addr(temporal_addr[1])
+);
+
+bind fj_dwt_vert fj_ram_chk #(
+    .DEPTH(Depth),
+    .CHECK_UNWRITTEN(1'b1)
+) u_data0_written_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .read_en   (data_ce[0] && !data_we[0]),
+    .read_addr (data_addr[0]),
+    .write_en  (data_ce[0] && data_we[0]),
+    .write_addr(data_addr[0])
+);
+
+bind fj_dwt_vert fj_ram_chk #(
+    .DEPTH(Depth),
+    .CHECK_UNWRITTEN(1'b1)
+) u_data1_written_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .read_en   (data_ce[1] && !data_we[1]),
+    .read_addr (data_addr[1]),
+    .write_en  (data_ce[1] && data_we[1]),
+    .write_addr(data_addr[1])
 );
