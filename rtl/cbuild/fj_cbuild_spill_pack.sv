@@ -30,7 +30,9 @@ module fj_cbuild_spill_pack
     output beat_entry_t                    entry
 );
 
-  localparam int unsigned EntryDepth = 16;
+  // Seven pieces can be in flight. Ten entries keep a piece issued every
+  // cycle while the stage takes one entry a cycle, and stay in flops.
+  localparam int unsigned EntryDepth = 10;
   localparam int unsigned EntryCountW = $clog2(EntryDepth + 1);
   localparam int unsigned InFlightW = 3;
   localparam int unsigned ColumnXW = TileWidthW + 1;
@@ -208,7 +210,8 @@ module fj_cbuild_spill_pack
   assign straddle = a_two_q && (a_column_x & a_mask_x) == a_mask_x;
   assign first_half = straddle && !a_phase_q;
   assign second_half = straddle && a_phase_q;
-  assign credit_ok = EntryCountW'(entry_count) + EntryCountW'(in_flight) < EntryCountW'(EntryDepth);
+  assign credit_ok = (EntryCountW + 1)'(entry_count) + (EntryCountW + 1)'(in_flight) <
+      (EntryCountW + 1)'(EntryDepth);
   assign issue = a_valid_q && credit_ok;
   assign a_done = issue && !first_half;
 

@@ -39,14 +39,14 @@ module fj_sched_walker_tb
     output logic [   AxiAddrW-1:0] offer_coef_need
 );
 
-  context_t    fail_context;
-  context_t    frame_context;
-  tile_offer_t offer;
-  ring_cfg_t   ring;
-
   // verilator lint_off UNUSEDSIGNAL
-  logic [WeightW-1:0] weight;
-  logic [   CapW-1:0] common_cap;
+  // The tests read the offer fields below and nothing of the channel settings
+  context_t                  fail_context;
+  context_t                  frame_context;
+  tile_offer_t               offer;
+  ring_cfg_t                 ring;
+  logic        [WeightW-1:0] weight;
+  logic        [   CapW-1:0] common_cap;
   // verilator lint_on UNUSEDSIGNAL
 
   fj_sched_walker u_walker (
