@@ -59,6 +59,10 @@ module fj_out
   logic                            response_valid;
   channel_t                        response_channel;
   logic                            response_error;
+  logic                            burst_queued_q;
+  channel_t                        burst_channel_q;
+  logic                            record_valid_q;
+  frame_record_t                   record_q;
 
   fj_skid #(
       .WIDTH($bits(out_chunk_t))
@@ -164,13 +168,31 @@ module fj_out
       .response_error  (response_error)
   );
 
+  // Queued bursts and frame records reach the retirement stage a cycle late,
+  // which keeps the packer's beat logic off the burst counters. Both are
+  // delayed alike, so a frame never settles before its last burst is counted.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      burst_queued_q <= 1'b0;
+      record_valid_q <= 1'b0;
+    end else begin
+      burst_queued_q <= burst_push;
+      record_valid_q <= record_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (burst_push) burst_channel_q <= burst_in.channel;
+    if (record_valid) record_q <= record;
+  end
+
   fj_out_complete u_complete (
       .clk             (clk),
       .rst_n           (rst_n),
-      .record_valid    (record_valid),
-      .record          (record),
-      .burst_queued    (burst_push),
-      .burst_channel   (burst_in.channel),
+      .record_valid    (record_valid_q),
+      .record          (record_q),
+      .burst_queued    (burst_queued_q),
+      .burst_channel   (burst_channel_q),
       .response_valid  (response_valid),
       .response_channel(response_channel),
       .response_error  (response_error),

@@ -595,8 +595,10 @@ class Bench {
     sim_.step(4);
     check(frame, poisons);
     sink_.chunks.clear();
-    std::printf("case %s: %u tiles, %" PRIu64 " blocks, %" PRIu64 " cycles\n", frame.name.c_str(), frame.tiles,
-                frame.blocks, sim_.cycle() - start);
+    size_t packets = 0;
+    for (const auto& tile : frame.packets) packets += tile.size();
+    std::printf("case %s: %u tiles, %" PRIu64 " blocks, %zu packets, %" PRIu64 " cycles\n", frame.name.c_str(),
+                frame.tiles, frame.blocks, packets, sim_.cycle() - start);
     return true;
   }
 
@@ -1028,6 +1030,31 @@ int main(int argc, char** argv) {
     const FrameCase* frame = make("random" + std::to_string(n), s, static_cast<unsigned>(rng.below(8)),
                                   static_cast<unsigned>(rng.below(2)));
     if (frame) bench.run(*frame);
+  }
+
+  // Packet rate of a position order with every pair live: three components, five levels and
+  // 8x8 precincts, whose blocks shrink to 4x4
+  {
+    Shape s;
+    s.format = 1; s.depth = 8; s.levels = 5; s.width = 128; s.height = 128; s.tile_width = 128; s.tile_height = 128;
+    s.order = 3;
+    s.precincts = {0x33, 0x33, 0x33, 0x33, 0x33, 0x33};
+    const FrameCase* frame = make("pcrl_small_precincts", s, 5, 1);
+    if (frame) bench.run(*frame);
+  }
+
+  // The keep store's limit of 8192 blocks in one tile, reached with one-sample precincts and
+  // blocks, in a position order
+  {
+    Shape s;
+    s.format = 0; s.depth = 8; s.levels = 0; s.width = 128; s.height = 64; s.tile_width = 128; s.tile_height = 64;
+    s.order = 2;
+    s.precincts = {0x00, 0xff, 0xff, 0xff, 0xff, 0xff};
+    const FrameCase* frame = make("blocks_8192", s, 4, 0);
+    if (frame) {
+      sim.check(frame->blocks == 8192, "blocks_8192: the tile has %" PRIu64 " blocks", frame->blocks);
+      bench.run(*frame);
+    }
   }
 
   // Reset in mid-frame, then a frame in the first cycle after it

@@ -1,6 +1,7 @@
 # fj_t2 on fj_mem against the packet model: tile bytes and framing for every order and layer count,
 # small precincts (4:2:2 included), tile-parts, jobs, trimming, refused frames, ring drops, read
-# errors and resets, and the throughput figures.
+# errors, kept counts flagged by rate control, a tile of 8192 blocks and resets, and the throughput
+# figures.
 # The four-state runs take the short case (+short=1).
 TESTS += t2_unit
 t2_unit_TOP    := fj_t2_tb
