@@ -8,7 +8,7 @@ and the interface specification now carry, and the test or run that covers it.
 A test that has not landed yet is marked so. The cases of the second review
 are numbered R1 to R6, those of the code review of the landed block path
 C1 to C6, and the faults that the irreversible path's model and the top-level
-tests found in the specification and the RTL D1 to D9.
+tests found in the specification and the RTL D1 to D11.
 
 .. list-table::
    :header-rows: 1
@@ -375,3 +375,21 @@ tests found in the specification and the RTL D1 to D9.
      - ``fj_cbuild_readback_fetch_chk`` (free count and floors).
        ``multi_drops`` seed 1 now runs to its end with every drop right; it
        still fails on tile-part frames (see the known issues).
+   * - D10
+     - Frames with ``TILE_PARTS`` set at the top level. The register unit
+       did not store ``CFG_FORMAT.TILE_PARTS`` in the shadow registers, and
+       the register model left it out the same way, so every frame was
+       written with one tile-part per tile and the unit tests could not see
+       it.
+     - high
+     - The shadow mask and the register model hold the field.
+     - ``multi_parts``: tile-part frames of every order and a read-back of
+       ``CFG_FORMAT``, byte for byte with the model.
+   * - D11
+     - The adaptation steered the coded bytes C to B + B / 32, so trimming
+       had 3% of coded bytes to choose from, and the PSNR at 10:1 was 0.4 to
+       2.5 dB below the post-compression optimum on the 352 x 288 and
+       512 x 288 test frames (8.2 dB on a 4:2:2 frame at 20:1).
+     - medium
+     - The update steers C to B + B / 2 (Rate control).
+     - ``top_lossy_model`` with ``+figures=large``, ``top_lossy_targets``.

@@ -425,7 +425,8 @@ of columns times rows over every non-empty subband of every component. A tile
 may have at most 8192 code-blocks, and its non-empty subbands together at most
 330 block columns. A frame with a tile beyond either limit is rejected with
 CONFIG. With the default precincts neither limit is reached (the largest tile,
-1024 x 2048 in 4:4:4 with 32 x 32 blocks, has 7038 blocks and 330 columns).
+1024 x 2048 in 4:4:4 with 32 x 32 blocks, has 7038 blocks and 330 columns at
+the worst origin).
 
 Coded area and block records
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -821,8 +822,10 @@ AXI, CONFIG or BUDGET make no update. The rate unit sends a frame's sizes only
 after the frame's completion entry has left the output unit, with status AXI
 when that entry's status is AXI. With C the frame's bytes before trimming
 (fixed costs plus every coded pass) and B its budget, the update adds
-``L(C) - L(B + B / 32)`` to the threshold, which saturates at the 16-bit
-signed range. A frame that applies a copy with
+``L(C) - L(B + B / 2)`` to the threshold, which saturates at the 16-bit
+signed range. The adaptation therefore steers the coders to about half as much
+again as the budget, so that trimming chooses among enough coded passes to
+come close to the post-compression optimum. A frame that applies a copy with
 ``CFG_THRESHOLD.LOAD`` uses ``CFG_THRESHOLD.VALUE`` as its threshold, and
 updates from earlier frames are dropped. Frames of a channel are decided in
 the order they started, so their updates arrive in that order.

@@ -14,24 +14,6 @@ Features not built
 
    * - Missing
      - Reason
-   * - Precincts below the default size at the block level
-     - fj_t2 builds packets for small precincts in every order, 4:2:2
-       included (``t2_unit``), and fj_rate's geometry agrees. fj_cbuild's
-       spill geometry and read-back and fj_sched's block count still use the
-       fixed 64 or 32 grid in subband raster order, without the clipping of
-       code-blocks to precincts, so the block refuses a precinct exponent
-       below 15 with CONFIG.
-   * - CLIP in the completion entry
-     - fj_cbuild raises the sticky ``CLIP`` event for a quantizer clip and
-       fj_dwt for a 9/7 saturation, but fj_rate and fj_sched send clip 0 with
-       the decision and with a CONFIG completion, so ``COMPL_STATUS.CLIP`` is
-       always 0. ``top_lossy_targets`` seed 1 fails on it.
-   * - AXI status after a failed second record read in fj_rate
-     - fj_rate has already sent the frame's decision as OK when its second
-       read of the records fails. It then keeps no pass of the remaining
-       blocks, so the codestream stays within budget, and pulses the poison
-       report, but the completion says OK. Reporting AXI needs an error flag
-       on ``block_keep_t`` that fj_t2 turns into a FRAME_END with AXI.
    * - Overlap of a coder's jobs at the top level
      - A coder can take its next job while the last one drains
        (``coder_gap``), but fj_sched dispatches a coder's next job only after
@@ -252,9 +234,8 @@ Weaknesses found by the unit designers and verifiers
      - Each block record is read three times. The keep store, tag-tree nodes
        and receive buffers take about 249 kbit of RAM, more than the
        architecture's budget gives the packet builder. Frames pass one at a
-       time. Kept counts are held for at most 8192 blocks per tile, which
-       small precincts could exceed once the block takes them, and nothing
-       refuses such a frame. The position orders compare one resolution and
+       time. Kept counts are held for at most 8192 blocks per tile, so
+       a tile with more blocks is refused with CONFIG. The position orders compare one resolution and
        component pair per cycle, up to 22 cycles per packet for PCRL with
        three components and five levels, and LRCP and RLCP take 4 cycles per
        packet, which matters only with many small precincts.

@@ -190,6 +190,20 @@ void check_vectors() {
   const Decomposition none = forward_97(words, 0);
   check(none.subbands.size() == 1 && none.subbands[0].values.values == std::vector<int32_t>({6, -6}),
         "zero levels round the samples");
+  check(none.saturated == 0, "zero levels: nothing saturates");
+
+  // saturation counts, which raise CLIP: the top word rounds beyond 18 bits, and a full-scale
+  // Nyquist pattern of 22-bit words overflows the first prediction
+  SampleArray top(Rect{0, 0, 1, 1});
+  top.values = {(1 << 21) - 1};
+  check(forward_97(top, 0).saturated == 1, "zero levels: the top word saturates in the rounding");
+  SampleArray nyquist(Rect{0, 0, 16, 16});
+  for (int64_t i = 0; i < 256; ++i)
+    nyquist.values[static_cast<size_t>(i)] = (i + i / 16) % 2 ? (1 << 21) - 1 : -(1 << 21);
+  check(forward_97(nyquist, 1).saturated > 0, "a full-scale Nyquist pattern of 22-bit words saturates");
+  SampleArray quiet(Rect{0, 0, 16, 16});
+  for (int64_t i = 0; i < 256; ++i) quiet.values[static_cast<size_t>(i)] = (i + i / 16) % 2 ? 4000 : -4000;
+  check(forward_97(quiet, 3).saturated == 0, "a small Nyquist pattern does not saturate");
 }
 
 // The double-precision inverse undoes the forward, which the band energies rely on

@@ -678,7 +678,7 @@ void selection_case() {
             std::to_string(decision.layer_passes[1]) + " passes, expected 1 and 7");
 }
 
-// Threshold adaptation: each update is L(C) - L(B + B / 32), frame n's update reaches frame
+// Threshold adaptation: each update is L(C) - L(B + B / 2), frame n's update reaches frame
 // n + 2, the sum saturates at 16 bits signed, and a load drops the updates of earlier frames
 void adaptation_case() {
   struct Update {
@@ -686,21 +686,21 @@ void adaptation_case() {
     uint32_t budget;
     int64_t expected;
   };
-  // L(1056) = 2560 + round(256 log2 (33 / 32)) = 2571, and doubling C adds exactly 256
+  // L(1536) = 2560 + round(256 log2 (3 / 2)) = 2710, and doubling C adds exactly 256
   const Update updates[] = {
-      {1024, 1024, -11}, {2112, 1024, 256}, {1056, 1024, 0}, {1, 1024, -2571}, {4000000000u, 1, 8162},
+      {1024, 1024, -150}, {3072, 1024, 256}, {1536, 1024, 0}, {1, 1024, -2710}, {4000000000u, 1, 8162},
   };
   for (const Update& update : updates) {
     const int64_t got = rdest_update(update.coded, update.budget);
     check(got == update.expected && got == log2_domain(update.coded) -
-                                               log2_domain(uint64_t{update.budget} + update.budget / 32),
+                                               log2_domain(uint64_t{update.budget} + update.budget / 2),
           "update for C " + std::to_string(update.coded) + " B " + std::to_string(update.budget) + ": " +
               std::to_string(got) + ", expected " + std::to_string(update.expected));
   }
 
   RdestThresholds thresholds(1);
   const uint32_t budget = 1024;
-  const uint32_t coded[] = {4096, 4096, 4096, 512, 1056, 1024};
+  const uint32_t coded[] = {4096, 4096, 4096, 512, 1536, 1024};
   int64_t value = 0;
   for (uint32_t n = 0; n < 6; ++n) {
     RdestFrame frame;
@@ -740,6 +740,46 @@ void adaptation_case() {
   check(loaded.frame_threshold(0, 2, threshold) && threshold == -1000, "adaptation: the loading frame");
   check(loaded.frame_threshold(0, 3, threshold) && threshold == -1000,
         "adaptation: updates of frames before the load reach the frame after it");
+}
+
+// The block path's tile limits: the largest tile with the default precincts is within both,
+// small precincts reach the block limit, and narrow blocks reach the column limit
+void tile_limit_case() {
+  // at origin 33 every subband of every level straddles a block boundary at both ends
+  EncoderConfig largest;
+  largest.set_format(1, 8, 0, 5, true);
+  largest.set_image_offset(33, 33);
+  largest.set_frame(1024, 2048);
+  largest.set_tile(1024, 2048);
+  largest.set_tile_offset(33, 33);
+  const TileBlocks count = tile_blocks(largest, 0);
+  check(count.blocks == 7038 && count.columns == 330 && check_config(largest).empty(),
+        "tile limits: 1024 x 2048 4:4:4 at 33 with 32 x 32 blocks has " + std::to_string(count.blocks) +
+            " blocks and " + std::to_string(count.columns) + " columns, expected 7038 and 330, accepted");
+  EncoderConfig aligned = largest;
+  aligned.set_image_offset(0, 0);
+  aligned.set_tile_offset(0, 0);
+  const TileBlocks aligned_count = tile_blocks(aligned, 0);
+  check(aligned_count.blocks == 6144 && aligned_count.columns == 282,
+        "tile limits: the same tile at 0 has " + std::to_string(aligned_count.blocks) + " blocks and " +
+            std::to_string(aligned_count.columns) + " columns, expected 6144 and 282");
+
+  EncoderConfig small = largest;
+  small.at(FJ_CFG_PRECINCT0) = 0x55555555u;
+  small.at(FJ_CFG_PRECINCT1) = 0x5555u;
+  check(check_config(small) == "more than 8192 code-blocks in a tile",
+        "tile limits: 32 x 32 precincts give " + check_config(small));
+
+  EncoderConfig narrow;
+  narrow.set_format(0, 8, 0, 1, false);
+  narrow.set_frame(1024, 16);
+  narrow.set_tile(1024, 16);
+  narrow.at(FJ_CFG_PRECINCT0) = 0xffff22ffu;
+  const TileBlocks narrow_count = tile_blocks(narrow, 0);
+  check(narrow_count.columns == 776 && narrow_count.blocks == 3080 &&
+            check_config(narrow) == "more than 330 block columns in a tile",
+        "tile limits: 2 x 2 blocks at resolution 1 of a 1024-wide tile give " + std::to_string(narrow_count.columns) +
+            " columns and " + std::to_string(narrow_count.blocks) + " blocks, " + check_config(narrow));
 }
 
 // allot_frame on random blocks: every block keeps a whole number of groups, and the kept
@@ -803,6 +843,15 @@ struct FrameInfo {
   unsigned bits;
 };
 
+bool within_tile_limits(const EncoderConfig& config) {
+  const ImageGeometry image = config_geometry(config);
+  for (int64_t t = 0; t < image.tile_count(); ++t) {
+    const TileBlocks count = tile_blocks(config, t);
+    if (count.blocks > kTileBlockLimit || count.columns > kTileColumnLimit) return false;
+  }
+  return true;
+}
+
 Case random_case(std::mt19937_64& rng, const FrameInfo& info, bool extras) {
   auto draw = [&](int64_t low, int64_t high) { return std::uniform_int_distribution<int64_t>(low, high)(rng); };
   Case test;
@@ -840,7 +889,15 @@ Case random_case(std::mt19937_64& rng, const FrameInfo& info, bool extras) {
       }
       config.at(FJ_CFG_PRECINCT0) = words[0];
       config.at(FJ_CFG_PRECINCT1) = words[1];
-      config.small_precincts = true;
+
+      // larger precincts until every tile is within the block path's limits
+      while (!within_tile_limits(config)) {
+        for (uint32_t offset : {FJ_CFG_PRECINCT0, FJ_CFG_PRECINCT1}) {
+          uint32_t& word = config.at(offset);
+          for (unsigned nibble = 0; nibble < 8; ++nibble)
+            if (((word >> (4 * nibble)) & 0xf) < 15) word += 1u << (4 * nibble);
+        }
+      }
     }
   }
   return test;
@@ -904,6 +961,7 @@ void run_cases(unsigned long seed, int argc, char** argv) {
     // Pass selection, threshold adaptation and rate control alone, directed and on random blocks
     selection_case();
     adaptation_case();
+    tile_limit_case();
     rate_skip_case();
     rate_probe(rng, 20000);
 

@@ -239,6 +239,15 @@ int32_t round_97_coefficient(int32_t word) {
 
 namespace {
 
+// 9/7 saturations of the current forward_97 call
+thread_local int64_t saturations = 0;
+
+int32_t saturate_counted(int64_t value, int bits) {
+  const int32_t result = saturate(value, bits);
+  saturations += result != value;
+  return result;
+}
+
 // Product rounded half up to the 22-bit grid
 int64_t lift_product(int64_t value, int32_t constant) {
   return floor_div(value * constant + (int64_t{1} << (kLiftFractionBits - 1)), int64_t{1} << kLiftFractionBits);
@@ -267,7 +276,7 @@ constexpr double kRealK = 1.230174104914001;
 void forward_97_1d(int32_t* values, int64_t count, int64_t stride, int64_t start) {
   if (count <= 0) return;
   if (count == 1) {
-    if (is_odd(start)) values[0] = saturate(2 * int64_t{values[0]}, kLiftWordBits);
+    if (is_odd(start)) values[0] = saturate_counted(2 * int64_t{values[0]}, kLiftWordBits);
     return;
   }
 
@@ -279,22 +288,25 @@ void forward_97_1d(int32_t* values, int64_t count, int64_t stride, int64_t start
                                       {true, kLiftGamma}, {false, kLiftDelta}}) {
     const int32_t c = constant;
     lift_parity(x, start, odd, [c](int64_t target, int64_t previous, int64_t next) -> int64_t {
-      return saturate(target + lift_product(previous + next, c), kLiftWordBits);
+      return saturate_counted(target + lift_product(previous + next, c), kLiftWordBits);
     });
   }
 
   // highpass times K, lowpass times 1/K
   for (int64_t k = 0; k < count; ++k) {
     const int32_t scale = is_odd(start + k) ? kLiftHighScale : kLiftLowScale;
-    values[k * stride] = saturate(lift_product(x[static_cast<size_t>(k)], scale), kLiftWordBits);
+    values[k * stride] = saturate_counted(lift_product(x[static_cast<size_t>(k)], scale), kLiftWordBits);
   }
 }
 
 Decomposition forward_97(const SampleArray& tile_component, int levels) {
+  saturations = 0;
   Decomposition result = forward_2d(tile_component, levels, forward_97_1d);
   for (SubbandCoefficients& subband : result.subbands) {
-    for (int32_t& value : subband.values.values) value = round_97_coefficient(value);
+    for (int32_t& value : subband.values.values)
+      value = saturate_counted(floor_div(int64_t{value} + 8, 16), kCoefficientBits);
   }
+  result.saturated = saturations;
   return result;
 }
 

@@ -20,6 +20,7 @@ struct Decomposition {
   int levels = 0;
   Rect tile_component;
   std::vector<SubbandCoefficients> subbands;
+  int64_t saturated = 0;  // 9/7 words saturated in a lifting step, a scaling or the output rounding
 };
 
 // One signal of count samples whose first sample sits at coordinate start.

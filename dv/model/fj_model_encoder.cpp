@@ -123,6 +123,28 @@ ImageGeometry config_geometry(const EncoderConfig& config) {
   return image;
 }
 
+TileBlocks tile_blocks(const EncoderConfig& config, int64_t tile) {
+  CodingParams coding;
+  coding.levels = static_cast<int>(config.levels());
+  coding.block_log2 = config.block32() ? 5 : 6;
+  const TileGeometry geometry = tile_geometry(config_geometry(config), coding, tile);
+  TileBlocks count;
+  for (const TileComponent& component : geometry.components) {
+    for (const Subband& subband : component.subbands) {
+      if (subband.area.empty()) continue;
+      const uint8_t exponents = config.precinct(subband.resolution);
+      const int above = subband.resolution > 0 ? 1 : 0;
+      const int64_t width = int64_t{1} << std::min(coding.block_log2, (exponents & 0xf) - above);
+      const int64_t height = int64_t{1} << std::min(coding.block_log2, (exponents >> 4) - above);
+      const int64_t across = ceil_div(subband.area.x1, width) - floor_div(subband.area.x0, width);
+      const int64_t down = ceil_div(subband.area.y1, height) - floor_div(subband.area.y0, height);
+      count.blocks += across * down;
+      count.columns += across;
+    }
+  }
+  return count;
+}
+
 std::string check_config(const EncoderConfig& config) {
   const uint32_t frame = config.at(FJ_CFG_FRAME_SIZE);
   const uint32_t tile = config.at(FJ_CFG_TILE_SIZE);
@@ -147,15 +169,18 @@ std::string check_config(const EncoderConfig& config) {
   if (image.xtosiz + image.xtsiz <= image.xosiz || image.ytosiz + image.ytsiz <= image.yosiz)
     return "first tile misses the image";
   if (config.filter() == 0 && config.guard() < 2) return "GUARD below 2 in the reversible path";
-  for (unsigned r = 0; r <= config.levels() && !config.small_precincts; ++r) {
-    if (config.precinct(static_cast<int>(r)) != 0xff) return "precinct smaller than the default";
-  }
   if (field(config.at(FJ_CFG_SCHED), FJ_CFG_SCHED_WEIGHT_MASK, FJ_CFG_SCHED_WEIGHT_SHIFT) == 0) return "zero weight";
   if (field(config.at(FJ_CFG_SCHED), FJ_CFG_SCHED_COMMON_CAP_MASK, FJ_CFG_SCHED_COMMON_CAP_SHIFT) > 8)
     return "COMMON_CAP out of range";
   for (int r = 1; r <= static_cast<int>(config.levels()); ++r) {
     const uint8_t exponents = config.precinct(r);
     if ((exponents & 0xf) == 0 || (exponents >> 4) == 0) return "precinct exponent 0 above resolution 0";
+  }
+
+  for (int64_t t = 0; t < image.tile_count(); ++t) {
+    const TileBlocks count = tile_blocks(config, t);
+    if (count.blocks > kTileBlockLimit) return "more than 8192 code-blocks in a tile";
+    if (count.columns > kTileColumnLimit) return "more than 330 block columns in a tile";
   }
 
   if (config.coef_ring_size != 0 || config.coded_ring_size != 0) {
@@ -307,6 +332,7 @@ EncodedFrame encode_frame(const std::vector<Plane>& planes, const EncoderConfig&
     for (const SampleArray& component : samples) {
       decompositions.push_back(params.reversible ? forward_53(component, params.levels)
                                                  : forward_97(component, params.levels));
+      result.saturated += decompositions.back().saturated;
     }
 
     for (size_t b = 0; b < tile.layout.blocks.size(); ++b) {

@@ -17,6 +17,10 @@ namespace fj::model {
 
 constexpr unsigned kConfigWords = 20;  // CFG_FORMAT to CFG_QSTEP7
 
+// Block path limits of one tile, with block sizes shrunk to the precincts
+constexpr int64_t kTileBlockLimit = 8192;
+constexpr int64_t kTileColumnLimit = 330;
+
 inline uint32_t field(uint32_t value, uint32_t mask, unsigned shift) { return (value & mask) >> shift; }
 
 // The channel's active configuration as register values
@@ -25,8 +29,7 @@ struct EncoderConfig {
   // Scratch ring sizes, checked at frame start when not zero
   uint32_t coef_ring_size = 0;
   uint32_t coded_ring_size = 0;
-  // The block refuses precincts below the default size with CONFIG; unit tests and the
-  // model's own self-test still code them to check the packet builder
+  // Not read: precincts of every size are coded, as the block does
   bool small_precincts = false;
 
   EncoderConfig();  // reset values
@@ -103,7 +106,8 @@ struct EncodedFrame {
   std::vector<uint8_t> codestream;
   CodestreamParams params;
   int64_t samples = 0;  // input samples of every component
-  int64_t clipped = 0;
+  int64_t clipped = 0;    // quantizer clips
+  int64_t saturated = 0;  // 9/7 saturations in the transform
   int64_t main_header_bytes = 0;
   int64_t fixed_bytes = 0;
   int64_t coded_bytes = 0;  // fixed bytes plus every coded pass, before trimming
@@ -112,7 +116,18 @@ struct EncodedFrame {
   int16_t threshold = 0;
   RateResult rate;
   std::vector<EncodedTile> tiles;
+
+  // Either raises CLIP
+  bool clip() const { return clipped > 0 || saturated > 0; }
 };
+
+// Code-blocks of one tile and the block columns of its non-empty subbands, with block sizes
+// shrunk to the precincts; the precinct exponents above resolution 0 must not be zero
+struct TileBlocks {
+  int64_t blocks = 0;
+  int64_t columns = 0;
+};
+TileBlocks tile_blocks(const EncoderConfig& config, int64_t tile);
 
 // Frame-start checks; empty when the configuration is accepted
 std::string check_config(const EncoderConfig& config);

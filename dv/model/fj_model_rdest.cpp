@@ -211,9 +211,10 @@ bool rdest_weight_range(const RdestFrame& frame, int16_t threshold, const RdestB
 
 // Threshold adaptation
 
+uint64_t rdest_target(uint32_t budget) { return static_cast<uint64_t>(budget) + budget / 2; }
+
 int64_t rdest_update(uint32_t coded_bytes, uint32_t budget) {
-  const uint64_t target = static_cast<uint64_t>(budget) + budget / 32;
-  return rdest_log2(coded_bytes) - rdest_log2(target);
+  return rdest_log2(coded_bytes) - rdest_log2(rdest_target(budget));
 }
 
 int16_t rdest_saturate(int64_t value) {

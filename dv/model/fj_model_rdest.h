@@ -104,6 +104,9 @@ bool rdest_weight_range(const RdestFrame& frame, int16_t threshold, const RdestB
 
 constexpr int64_t kRdestWeightLimit = int64_t(1) << 40;
 
+// Coded bytes C the threshold adaptation steers a frame of budget B toward
+uint64_t rdest_target(uint32_t budget);
+
 // Update of the adapted threshold by one frame's sizes
 int64_t rdest_update(uint32_t coded_bytes, uint32_t budget);
 int16_t rdest_saturate(int64_t value);

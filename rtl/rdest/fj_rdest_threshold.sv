@@ -230,11 +230,11 @@ module fj_rdest_threshold
     lookup_budget_q <= entry_q[queue_head.channel][fb_context].budget;
   end
 
-  // Target B + B / 32, then both exponents, both log2 values and the step
+  // Target B + B / 2, then both exponents, both log2 values and the step
   always_ff @(posedge clk) begin
     target_info_q     <= lookup_info_q;
     target_coded_q    <= lookup_coded_q;
-    target_q          <= TargetW'(lookup_budget_q) + TargetW'(lookup_budget_q >> 5);
+    target_q          <= TargetW'(lookup_budget_q) + TargetW'(lookup_budget_q >> 1);
 
     exponent_info_q   <= target_info_q;
     exponent_coded_q  <= target_coded_q;

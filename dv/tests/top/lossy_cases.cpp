@@ -7,6 +7,7 @@
 #include "fj_model_decode.h"
 #include "fj_model_pcrd.h"
 #include "fj_model_rate.h"
+#include "fj_model_rdest.h"
 
 namespace fj::lossy {
 
@@ -68,7 +69,8 @@ uint32_t ratio_budget(const model::EncoderConfig& config, double ratio) {
 
 std::string LossyCase::label() const {
   char text[200];
-  const std::string crop = width ? " " + std::to_string(width) + "x" + std::to_string(height) + " crop" : "";
+  std::string crop = width ? " " + std::to_string(width) + "x" + std::to_string(height) + " crop" : "";
+  if (tile_width) crop += " " + std::to_string(tile_width) + "x" + std::to_string(tile_height) + " tiles";
   std::snprintf(text, sizeof(text), "%s%s %s L%u %s %s %g:1%s", frame.c_str(), crop.c_str(), kind_name(kind), levels,
                 block32 ? "32x32" : "64x64", steps_name(steps), ratio,
                 layers > 1 ? (" " + std::to_string(layers) + " layers").c_str() : "");
@@ -86,7 +88,8 @@ model::EncoderConfig lossy_config(const model::Frame& frame, const LossyCase& lo
   const unsigned width = static_cast<unsigned>(lossy.width ? lossy.width : frame.geometry.xsiz);
   const unsigned height = static_cast<unsigned>(lossy.height ? lossy.height : frame.geometry.ysiz);
   config.set_frame(width, height);
-  config.set_tile(width, height);
+  config.set_tile(lossy.tile_width ? static_cast<unsigned>(lossy.tile_width) : width,
+                  lossy.tile_height ? static_cast<unsigned>(lossy.tile_height) : height);
   config.set_budget(ratio_budget(config, lossy.ratio));
   config.at(FJ_CFG_SCHED) = kSchedDefault;
   // the layers above the last sit 1.5 and 3 steps of the log2 domain higher
@@ -144,6 +147,54 @@ std::vector<std::string> figure_frames() {
           "life_131x77_gray8",   "step_128x96_gray10",     "zoneplate_97x65_yuv422_10", "smptebars_97x65_rgb12"};
 }
 
+std::vector<std::string> large_figure_frames() {
+  return {"testsrc2_352x288_rgb10",    "testsrc2_512x288_yuv422_8", "smptehdbars_512x288_yuv422_10",
+          "testsrc_512x288_gray8",     "sierpinski_352x288_gray10", "zoneplate_512x288_gray12",
+          "gradients_256x160_rgb12",   "colorspectrum_256x160_yuv422_8"};
+}
+
+model::Frame noise_beside_flat(const model::Frame& noise, int64_t width, int64_t height) {
+  model::Frame frame;
+  frame.name = "noise_beside_flat_" + std::to_string(width) + "x" + std::to_string(height);
+  frame.geometry.xsiz = width;
+  frame.geometry.ysiz = height;
+  frame.geometry.xtsiz = width;
+  frame.geometry.ytsiz = height;
+  frame.geometry.components = {noise.geometry.components.at(0)};
+  const model::Plane& source = noise.planes.at(0);
+  model::Plane plane;
+  plane.width = width;
+  plane.height = height;
+  plane.bits = source.bits;
+  plane.samples.assign(static_cast<size_t>(width * height), static_cast<uint16_t>(1u << (source.bits - 1)));
+  for (int64_t y = 0; y < height; ++y)
+    for (int64_t x = 0; x < width / 2; ++x)
+      plane.samples[static_cast<size_t>(y * width + x)] = source.samples.at(static_cast<size_t>(y * source.width + x));
+  frame.planes.push_back(std::move(plane));
+  return frame;
+}
+
+Kind figure_kind(const model::Frame& frame) {
+  Kind kind = Kind::kGray;
+  for (Kind candidate : {Kind::kIct, Kind::k422, Kind::kGray})
+    if (frame_fits(frame, candidate)) kind = candidate;
+  return kind;
+}
+
+bool fits_whole(const model::EncoderConfig& config, const std::vector<model::Plane>& planes) {
+  const model::EncodedFrame whole = model::encode_frame(planes, config, -32768);
+  return whole.status == model::FrameStatus::kOk && !whole.rate.trimmed;
+}
+
+model::PcrdResult optimal_truncation(const model::EncoderConfig& config, const std::vector<model::Plane>& planes,
+                                     int64_t length) {
+  model::EncoderConfig full_config = config;
+  full_config.at(FJ_CFG_THRESHOLD) = FJ_CFG_THRESHOLD_LOAD_MASK | 0x8000u;
+  full_config.set_budget(1u << 26);
+  const model::EncodedFrame full = model::encode_frame(planes, full_config);
+  return model::pcrd_truncate(config, full, planes, length);
+}
+
 int64_t coded_bytes(const model::EncodedFrame& frame) {
   int64_t coded = frame.fixed_bytes;
   for (const model::EncodedTile& tile : frame.tiles)
@@ -153,7 +204,7 @@ int64_t coded_bytes(const model::EncodedFrame& frame) {
 }
 
 int16_t settled_threshold(const std::vector<model::Plane>& planes, model::EncoderConfig config) {
-  const int64_t target = config.budget() + config.budget() / 32;
+  const int64_t target = static_cast<int64_t>(model::rdest_target(config.budget()));
   int64_t low = -32768;
   int64_t high = 32767;
   while (low < high) {
@@ -190,9 +241,7 @@ void ThresholdTrack::record(const model::EncodedFrame& frame, uint32_t budget) {
     updates_.push_back(0);
     return;
   }
-  const uint64_t bytes = budget + budget / 32;
-  updates_.push_back(model::log2_domain(static_cast<uint64_t>(std::max<int64_t>(coded_bytes(frame), 1))) -
-                     model::log2_domain(std::max<uint64_t>(bytes, 1)));
+  updates_.push_back(model::rdest_update(static_cast<uint32_t>(std::max<int64_t>(coded_bytes(frame), 1)), budget));
 }
 
 }  // namespace fj::lossy

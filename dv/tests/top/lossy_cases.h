@@ -7,6 +7,7 @@
 
 #include "fj_model_encoder.h"
 #include "fj_model_frame.h"
+#include "fj_model_pcrd.h"
 
 namespace fj::lossy {
 
@@ -56,6 +57,8 @@ struct LossyCase {
   unsigned layers = 1;
   int64_t width = 0;  // a crop from the frame's first sample, or the whole frame
   int64_t height = 0;
+  int64_t tile_width = 0;  // tiles of this size, or one tile
+  int64_t tile_height = 0;
   std::string label() const;
 };
 
@@ -68,6 +71,24 @@ std::vector<LossyCase> lossy_matrix(const std::string& folder);
 
 // Frames of the fill and quality figures: small frames of every kind
 std::vector<std::string> figure_frames();
+
+// Frames of the figures at a realistic size (352x288 and 512x288), outside CI
+std::vector<std::string> large_figure_frames();
+
+// A frame of the noise frame's size whose left half is the noise and whose right half is flat at
+// 2^(B-1), so that a two-tile split gives one tile that needs many bytes beside one that needs none
+model::Frame noise_beside_flat(const model::Frame& noise, int64_t width, int64_t height);
+
+// Kind a figure frame is coded as: ICT for 4:4:4 colour, 4:2:2 or one component
+Kind figure_kind(const model::Frame& frame);
+
+// True when the frame with every plane of every block coded fits its budget, so that the fill
+// is bounded by the content and not by rate control
+bool fits_whole(const model::EncoderConfig& config, const std::vector<model::Plane>& planes);
+
+// The quality reference of a frame: coded in full and cut on the convex hull at the given length
+model::PcrdResult optimal_truncation(const model::EncoderConfig& config, const std::vector<model::Plane>& planes,
+                                     int64_t length);
 
 // The threshold each frame of a channel uses: the first frame of a run loads `start`, and frame
 // n then uses the loaded value plus the updates of frames up to n - 2
@@ -86,7 +107,7 @@ class ThresholdTrack {
   size_t frames_ = 0;
 };
 
-// The threshold at which the model codes at least the adaptation's target B + B / 32 and no
+// The threshold at which the model codes at least the adaptation's target (model::rdest_target) and no
 // higher one does, so trimming has work to do; found by bisection on the model
 int16_t settled_threshold(const std::vector<model::Plane>& planes, model::EncoderConfig config);
 

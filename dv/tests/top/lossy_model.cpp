@@ -43,15 +43,18 @@ struct Coded {
   model::EncodedFrame frame;
 };
 
-Coded encode(const std::string& folder, const LossyCase& lossy, ThresholdTrack& track) {
+Coded encode(const model::Frame& frame, const LossyCase& lossy, ThresholdTrack& track) {
   Coded coded;
-  const model::Frame frame = model::load_test_frame(folder, lossy.frame);
   coded.config = fj::lossy::lossy_config(frame, lossy);
   coded.config.at(FJ_CFG_THRESHOLD) = track.next_word();
   coded.planes = model::frame_planes(frame, coded.config);
   coded.frame = model::encode_frame(coded.planes, coded.config);
   track.record(coded.frame, coded.config.budget());
   return coded;
+}
+
+Coded encode(const std::string& folder, const LossyCase& lossy, ThresholdTrack& track) {
+  return encode(model::load_test_frame(folder, lossy.frame), lossy, track);
 }
 
 // ffmpeg and the model's reconstruction of one codestream; the gap in dB
@@ -77,18 +80,67 @@ void compare_decoders(const Coded& coded, const std::string& label, const std::s
   if (!(gap <= kDecodeTolerance)) error(label + ": ffmpeg and the model's reconstruction differ by more than 0.1 dB");
 }
 
+// Fill and quality of the model alone on a run of one frame at each ratio, counted once the
+// threshold has settled
+void model_figures(const model::Frame& frame, LossyCase lossy, const std::vector<double>& ratios) {
+  for (double ratio : ratios) {
+    lossy.ratio = ratio;
+    ThresholdTrack track(fj::lossy::case_threshold(frame, lossy));
+    double fill = 0;
+    double gap = 0;
+    unsigned counted = 0;
+    for (unsigned n = 0; n < kStreamFrames; ++n) {
+      const Coded coded = encode(frame, lossy, track);
+      if (n < kSettleFrames) continue;
+      if (coded.frame.status != model::FrameStatus::kOk) {
+        error(lossy.label() + ": model status " + coded.frame.reason);
+        break;
+      }
+      std::vector<model::Plane> decoded;
+      std::string problem;
+      if (!model::decode_codestream(coded.frame.codestream, coded.config, &decoded, &problem)) {
+        error(lossy.label() + ": " + problem);
+        break;
+      }
+      const int64_t length = static_cast<int64_t>(coded.frame.codestream.size());
+      const model::PcrdResult best = fj::lossy::optimal_truncation(coded.config, coded.planes, length);
+      if (best.bytes > length) error(lossy.label() + ": the post-compression cut exceeds its length");
+      fill += static_cast<double>(length) / coded.config.budget();
+      const double seen = model::psnr(coded.planes, decoded);
+      gap += std::isinf(best.psnr) && std::isinf(seen) ? 0 : best.psnr - seen;
+      ++counted;
+    }
+    if (counted == 0) continue;
+    const model::EncoderConfig config = fj::lossy::lossy_config(frame, lossy);
+    const bool whole = fj::lossy::fits_whole(config, model::frame_planes(frame, config));
+    std::printf("model rate %s: mean fill %.2f%% of budget over frames %u to %u of %u%s\n", lossy.label().c_str(),
+                100 * fill / counted, kSettleFrames + 1, kStreamFrames, kStreamFrames,
+                whole ? ", every pass fits the budget" : "");
+    std::printf("model quality %s: mean PSNR %.3f dB below the post-compression optimum\n", lossy.label().c_str(),
+                gap / counted);
+    std::fflush(stdout);
+  }
+}
+
+void model_figures(const std::string& folder, const std::vector<std::string>& names) {
+  for (const std::string& name : names) {
+    const model::Frame frame = model::load_test_frame(folder, name);
+    model_figures(frame, {name, fj::lossy::figure_kind(frame), 5, false, Steps::kFine, 0, 1}, {4, 10, 20});
+  }
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
   uint64_t seed = 1;
   std::string folder = "dv/tests/cases/frames";
   std::string peak_folder = "dv/tests/cases/peak";
-  bool figures = false;
+  std::string figures;
   for (int i = 1; i < argc; ++i) {
     if (std::strncmp(argv[i], "+seed=", 6) == 0) seed = std::strtoull(argv[i] + 6, nullptr, 10);
     if (std::strncmp(argv[i], "+frames=", 8) == 0) folder = argv[i] + 8;
     if (std::strncmp(argv[i], "+peak=", 6) == 0) peak_folder = argv[i] + 6;
-    if (std::strcmp(argv[i], "+figures=1") == 0) figures = true;
+    if (std::strncmp(argv[i], "+figures=", 9) == 0) figures = argv[i] + 9;
   }
   std::string base = "/tmp";
   if (const char* tmp = std::getenv("TMPDIR")) base = tmp;
@@ -96,9 +148,12 @@ int main(int argc, char** argv) {
   const auto start = std::chrono::steady_clock::now();
 
   try {
-    // every case of the top-level matrix, and the identity and clipping steps
+    // every case of the top-level matrix, and the identity and clipping steps; the large figures
+    // run alone
+    const bool large_only = figures == "large";
     unsigned compared = 0;
-    for (const LossyCase& lossy : fj::lossy::lossy_matrix(folder)) {
+    unsigned saturating = 0;
+    for (const LossyCase& lossy : large_only ? std::vector<LossyCase>{} : fj::lossy::lossy_matrix(folder)) {
       ThresholdTrack track(fj::lossy::case_threshold(model::load_test_frame(folder, lossy.frame), lossy));
       const Coded coded = encode(folder, lossy, track);
       if (coded.frame.status != model::FrameStatus::kOk) {
@@ -107,13 +162,16 @@ int main(int argc, char** argv) {
         continue;
       }
       compare_decoders(coded, lossy.label(), scratch);
+      saturating += coded.frame.saturated > 0;
       ++compared;
     }
-    const std::pair<std::string, LossyCase> specials[] = {
+    if (!large_only) std::printf("%u matrix frames saturate in the 9/7 transform\n", saturating);
+    std::vector<std::pair<std::string, LossyCase>> specials = {
         {folder, {"testsrc2_96x64_rgb8", Kind::kIct, 5, false, Steps::kIdentity, 4, 1}},
         {folder, {"lines_131x77_gray8", Kind::kGray, 1, false, Steps::kClip, 4, 1}},
         {peak_folder, {"peak_256x128_rgb12", Kind::kPlain, 5, true, Steps::kIdentity, 4, 1}},
     };
+    if (large_only) specials.clear();
     for (const auto& [where, lossy] : specials) {
       ThresholdTrack track(fj::lossy::case_threshold(model::load_test_frame(where, lossy.frame), lossy));
       const Coded coded = encode(where, lossy, track);
@@ -125,8 +183,9 @@ int main(int argc, char** argv) {
           zero += block.planes == 0;
         }
       }
-      std::printf("%s: %" PRId64 " coefficients clipped, blocks up to %d planes, %d all-zero blocks\n",
-                  lossy.label().c_str(), coded.frame.clipped, most, zero);
+      std::printf("%s: %" PRId64 " coefficients clipped, %" PRId64 " saturated, blocks up to %d planes, %d all-zero "
+                  "blocks\n",
+                  lossy.label().c_str(), coded.frame.clipped, coded.frame.saturated, most, zero);
       if (lossy.frame == "peak_256x128_rgb12" && !(most == 16 && zero > 0))
         error(lossy.label() + ": no 16-plane block beside an all-zero block");
       if (lossy.steps == Steps::kClip && coded.frame.clipped == 0) error(lossy.label() + ": nothing clipped");
@@ -134,51 +193,15 @@ int main(int argc, char** argv) {
       ++compared;
     }
 
-    // fill and quality of the model on runs of one frame, with +figures=1
-    for (const std::string& name : figures ? fj::lossy::figure_frames() : std::vector<std::string>{}) {
-      const model::Frame frame = model::load_test_frame(folder, name);
-      Kind kind = Kind::kGray;
-      for (Kind candidate : {Kind::kIct, Kind::k422, Kind::kGray})
-        if (fj::lossy::frame_fits(frame, candidate)) kind = candidate;
-      for (double ratio : {4.0, 10.0, 20.0}) {
-        const LossyCase lossy{name, kind, 5, false, Steps::kFine, ratio, 1};
-        ThresholdTrack track(fj::lossy::case_threshold(frame, lossy));
-        double fill = 0;
-        double gap = 0;
-        unsigned counted = 0;
-        for (unsigned n = 0; n < kStreamFrames; ++n) {
-          const Coded coded = encode(folder, lossy, track);
-          if (n < kSettleFrames) continue;
-          if (coded.frame.status != model::FrameStatus::kOk) {
-            error(lossy.label() + ": model status " + coded.frame.reason);
-            break;
-          }
-          std::vector<model::Plane> decoded;
-          std::string problem;
-          if (!model::decode_codestream(coded.frame.codestream, coded.config, &decoded, &problem)) {
-            error(lossy.label() + ": " + problem);
-            break;
-          }
-          model::EncoderConfig full_config = coded.config;
-          full_config.at(FJ_CFG_THRESHOLD) = FJ_CFG_THRESHOLD_LOAD_MASK | 0x8000u;
-          full_config.set_budget(1u << 26);
-          const model::EncodedFrame full = model::encode_frame(coded.planes, full_config);
-          const int64_t length = static_cast<int64_t>(coded.frame.codestream.size());
-          const model::PcrdResult best = model::pcrd_truncate(coded.config, full, coded.planes, length);
-          if (best.bytes > length) error(lossy.label() + ": the post-compression cut exceeds its length");
-          fill += static_cast<double>(length) / coded.config.budget();
-          const double seen = model::psnr(coded.planes, decoded);
-          gap += std::isinf(best.psnr) && std::isinf(seen) ? 0 : best.psnr - seen;
-          ++counted;
-        }
-        if (counted == 0) continue;
-        std::printf("model rate %s %s %g:1: mean fill %.2f%% of budget over frames %u to %u of %u\n", name.c_str(),
-                    fj::lossy::kind_name(kind), ratio, 100 * fill / counted, kSettleFrames + 1, kStreamFrames,
-                    kStreamFrames);
-        std::printf("model quality %s %s %g:1: mean PSNR %.3f dB below the post-compression optimum\n", name.c_str(),
-                    fj::lossy::kind_name(kind), ratio, gap / counted);
-      }
+    // fill and quality of the model on runs of one frame, with +figures=1 (the small figure frames) or
+    // +figures=large (frames of 352x288 and 512x288)
+    if (figures == "1") {
+      model_figures(folder, fj::lossy::figure_frames());
+      const model::Frame tiles =
+          fj::lossy::noise_beside_flat(model::load_test_frame(folder, "noise_352x288_gray12"), 256, 128);
+      model_figures(tiles, {tiles.name, Kind::kGray, 5, false, Steps::kFine, 0, 1, 0, 0, 128, 128}, {10});
     }
+    if (figures == "large") model_figures(folder, fj::lossy::large_figure_frames());
     std::printf("%u codestreams compared\n", compared);
   } catch (const std::exception& problem) {
     error(std::string("exception: ") + problem.what());

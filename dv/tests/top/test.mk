@@ -73,8 +73,9 @@ top_lossy_SIMULATORS := verilator
 top_lossy_OUTSIDE_CI := 1
 
 # Mean fill at 10:1 and PSNR against the post-compression optimum at 4:1, 10:1 and 20:1 on runs
-# of one frame (seed s takes figure frame s); seed 1 adds the coefficients of one frame per kind
-# against dv/gen/dwt97.py, a clipping step, pure noise, BUDGET and zero blocks beside 16-plane blocks
+# of one small frame (seed s takes figure frame s); seed 1 adds the coefficients of one frame per kind
+# against dv/gen/dwt97.py, a clipping step, pure noise, BUDGET and zero blocks beside 16-plane blocks.
+# RUN_ARGS=+ratio=10 runs one ratio alone.
 TESTS += top_lossy_targets
 top_lossy_targets_TOP        := fj_top
 top_lossy_targets_F          := dv/tests/top/tb.f
@@ -85,6 +86,32 @@ top_lossy_targets_CYCLES     := 60000000
 top_lossy_targets_ARGS       := $(TOP_LOSSY_ARGS)
 top_lossy_targets_SIMULATORS := verilator
 top_lossy_targets_OUTSIDE_CI := 1
+
+# The same figures on frames of 352x288 and 512x288 (seed s takes large figure frame s), where a
+# pass is small against the budget
+TESTS += top_lossy_figures
+top_lossy_figures_TOP        := fj_top
+top_lossy_figures_F          := dv/tests/top/tb.f
+top_lossy_figures_CPP        := $(TOP_LOSSY_CPP)
+top_lossy_figures_BUILD_AS   := top_lossy
+top_lossy_figures_SEEDS      := 1 2 3 4 5 6 7 8
+top_lossy_figures_CYCLES     := 200000000
+top_lossy_figures_ARGS       := $(TOP_LOSSY_ARGS)
+top_lossy_figures_SIMULATORS := verilator
+top_lossy_figures_OUTSIDE_CI := 1
+
+# Fill and PSNR of a 256x128 frame at 10:1 in two 128x128 tiles, noise beside flat, so that the
+# noise tile must take nearly the whole budget
+TESTS += top_lossy_tiles
+top_lossy_tiles_TOP        := fj_top
+top_lossy_tiles_F          := dv/tests/top/tb.f
+top_lossy_tiles_CPP        := $(TOP_LOSSY_CPP)
+top_lossy_tiles_BUILD_AS   := top_lossy
+top_lossy_tiles_SEEDS      := 1
+top_lossy_tiles_CYCLES     := 20000000
+top_lossy_tiles_ARGS       := $(TOP_LOSSY_ARGS)
+top_lossy_tiles_SIMULATORS := verilator
+top_lossy_tiles_OUTSIDE_CI := 1
 
 # A 64x64 crop of a gray frame at 10:1, a reset with a frame in flight, accesses in the first
 # cycle after it, and the frame again, in every simulator
@@ -98,7 +125,8 @@ top_lossy_short_CYCLES   := 4000000
 top_lossy_short_ARGS     := $(TOP_LOSSY_ARGS)
 
 # The model's own irreversible codestreams: ffmpeg within 0.1 dB of the model's reconstruction on
-# every case of the matrix. RUN_ARGS=+figures=1 adds the fill and quality figures of the model alone.
+# every case of the matrix. RUN_ARGS=+figures=1 adds the fill and quality figures of the model alone
+# on the small figure frames, and RUN_ARGS=+figures=large runs those of the large frames alone.
 MODEL_TESTS += top_lossy_model
 top_lossy_model_CPP   := dv/tests/top/lossy_model.cpp dv/tests/top/lossy_cases.cpp dv/gen/ffdecode.cpp $(TOP_MODEL_CPP)
 top_lossy_model_SEEDS := 1

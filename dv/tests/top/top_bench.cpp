@@ -300,7 +300,7 @@ void Bench::run_one(const FrameJob& job) {
   if (job.expected_status != kOk)
     sim_.check((events >> job.expected_status & 1u) != 0, "%s: INT_STATUS 0x%02x lacks the bit of status %u",
                job.label.c_str(), events, job.expected_status);
-  const bool clip = job.expected.clipped > 0 && job.expected_status != kConfig;
+  const bool clip = job.expected.clip() && job.expected_status != kConfig;
   sim_.check(((events & FJ_INT_STATUS_CLIP_MASK) != 0) == clip, "%s: INT_STATUS 0x%02x, CLIP expected %d",
              job.label.c_str(), events, clip);
   check_threshold(channel, job.label);
@@ -390,9 +390,9 @@ void Bench::check(const FrameJob& job, const fj::ServicedEntry& entry) {
   }
   sim_.check(entry.offset == state.write_pointer, "%s: offset %u, expected the write pointer %u", label.c_str(),
              entry.offset, state.write_pointer);
-  const bool clip = job.expected.clipped > 0 && status != kConfig;
-  sim_.check(entry.clip == clip, "%s: COMPL_STATUS.CLIP %d, the model clipped %" PRId64 " coefficients",
-             label.c_str(), entry.clip, job.expected.clipped);
+  const bool clip = job.expected.clip() && status != kConfig;
+  sim_.check(entry.clip == clip, "%s: COMPL_STATUS.CLIP %d, the model clipped %" PRId64 " and saturated %" PRId64,
+             label.c_str(), entry.clip, job.expected.clipped, job.expected.saturated);
   sim_.check(!entry.coder_overflow, "%s: CODER_OVERFLOW set", label.c_str());
   if (status != kOk) {
     sim_.check(entry.length == 0, "%s: length %u with status %u", label.c_str(), entry.length, status);
@@ -473,15 +473,9 @@ void Bench::check_decode(const FrameJob& job, const std::vector<uint8_t>& stream
 }
 
 void Bench::adapt_threshold(const FrameJob& job) {
-  int64_t coded = job.expected.fixed_bytes;
-  for (const model::EncodedTile& tile : job.expected.tiles)
-    for (const model::EncodedBlock& block : tile.blocks)
-      for (const fj_model::CodedPass& pass : block.coded.passes) coded += pass.length;
-  const uint64_t budget = job.config.budget();
-  const int step = model::log2_domain(static_cast<uint64_t>(std::max<int64_t>(coded, 1))) -
-                   model::log2_domain(std::max<uint64_t>(budget + budget / 32, 1));
+  const int64_t coded = std::max<int64_t>(fj::lossy::coded_bytes(job.expected), 1);
   int& threshold = channels_[job.channel].threshold;
-  threshold = std::min(32767, std::max(-32768, threshold + step));
+  threshold = model::rdest_saturate(threshold + model::rdest_update(static_cast<uint32_t>(coded), job.config.budget()));
 }
 
 // With nothing in flight, CH_THRESHOLD holds every update

@@ -36,7 +36,7 @@ constexpr uint32_t kOutBase = 0x40000000u;
 constexpr uint32_t kScratchBytes = 16u << 20;
 constexpr uint32_t kDefaultRing = 1u << 20;
 
-// Holds any lossless codestream of the test set; below 2^31, so B + B / 32 needs no 33rd bit
+// Holds any lossless codestream of the test set; below 2^31, so the adaptation's target needs no 33rd bit
 constexpr uint32_t kLosslessBudget = 1u << 26;
 
 enum Status : uint8_t { kOk = 0, kConfig = 1, kBudget = 2, kAxi = 3, kRing = 4 };
@@ -155,6 +155,8 @@ class Bench {
   // Test frames, loaded once
   const model::Frame& frame(const std::string& folder, const std::string& name);
   const model::Frame& frame(const std::string& name) { return frame(folder_, name); }
+  // A frame made by the test, found by its name like a test frame
+  void add_frame(const model::Frame& made) { frames_[folder_ + "/" + made.name] = made; }
 
   // Output ring of this size and the scratch rings, pointers to zero, channel enabled
   void set_ring(uint32_t size, unsigned channel = 0);
@@ -197,7 +199,7 @@ class Bench {
   // Compares one completion with its frame; a good frame is checked byte for byte
   void check(const FrameJob& job, const fj::ServicedEntry& entry);
 
-  // The threshold moves by L(C) - L(B + B / 32) for every frame that ends OK or RING, from
+  // The threshold moves by the model's update for every frame that ends OK or RING, from
   // CFG_THRESHOLD.VALUE for a frame that loads it
   void adapt_threshold(const FrameJob& job);
   void check_threshold(unsigned channel, const std::string& label);

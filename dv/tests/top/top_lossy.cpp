@@ -264,8 +264,7 @@ void check_coefficients(Context& t, const FrameJob& job) {
   std::fflush(stdout);
 }
 
-// Rate, quality, coefficient accuracy and corner cases; seed s takes figure frame s - 1 and the
-// ratios in turn, the coefficient frames and corner cases run on seed 1
+// Coefficient accuracy and the corner cases, on seed 1
 void targets(Context& t, const std::string& peak_folder) {
   Bench& bench = t.bench;
   fj::Sim<Top>& sim = t.sim;
@@ -338,17 +337,15 @@ void targets(Context& t, const std::string& peak_folder) {
       bench.run_one(job);
     }
   }
+}
 
-  // fill and quality on runs of one content at each ratio
-  const std::vector<std::string> frames = figure_frames();
-  const std::string name = frames[(sim.seed() - 1) % frames.size()];
-  const model::Frame& frame = bench.frame(name);
-  Kind kind = Kind::kGray;
-  for (Kind candidate : {Kind::kIct, Kind::k422, Kind::kGray})
-    if (frame_fits(frame, candidate)) kind = candidate;
-  const double ratios[] = {4, 10, 20};
+// Fill and quality on runs of one frame at each of the given ratios
+void figures(Context& t, LossyCase lossy, const std::vector<double>& ratios) {
+  Bench& bench = t.bench;
+  fj::Sim<Top>& sim = t.sim;
   for (double ratio : ratios) {
-    const LossyCase lossy{name, kind, 5, false, Steps::kFine, ratio, 1};
+    lossy.ratio = ratio;
+    const std::string name = lossy.label();
     ThresholdTrack track = settled_track(bench, lossy);
     std::vector<FrameJob> jobs;
     for (unsigned n = 0; n < kStreamFrames; ++n) {
@@ -373,13 +370,7 @@ void targets(Context& t, const std::string& peak_folder) {
         return;
       }
       const double seen = psnr(job.planes, decoded);
-
-      // the same frame coded in full, cut on the convex hull at the length seen
-      model::EncoderConfig full_config = job.config;
-      full_config.at(FJ_CFG_THRESHOLD) = FJ_CFG_THRESHOLD_LOAD_MASK | 0x8000u;
-      full_config.set_budget(kLosslessBudget);
-      const model::EncodedFrame full = model::encode_frame(job.planes, full_config);
-      const model::PcrdResult best = model::pcrd_truncate(job.config, full, job.planes, result.length);
+      const model::PcrdResult best = optimal_truncation(job.config, job.planes, result.length);
       std::printf("quality %s: %u of %u bytes, %.3f dB, post-compression optimum %.3f dB at %" PRId64 " bytes\n",
                   job.label.c_str(), result.length, result.budget, seen, best.psnr, best.bytes);
       std::fflush(stdout);
@@ -387,24 +378,25 @@ void targets(Context& t, const std::string& peak_folder) {
       gap += std::isinf(best.psnr) && std::isinf(seen) ? 0 : best.psnr - seen;
       ++counted;
     }
-    sim.check(counted == kStreamFrames - kSettleFrames, "%s %g:1: %u settled frames", name.c_str(), ratio, counted);
+    sim.check(counted == kStreamFrames - kSettleFrames, "%s: %u settled frames", name.c_str(), counted);
     if (counted == 0) return;
     fill /= counted;
     gap /= counted;
-    std::printf("rate %s %s %g:1: mean fill %.2f%% of budget over frames %u to %u of %u (target %.0f%% at 10:1, make "
-                "test-full TESTS=top_lossy_targets)\n",
-                name.c_str(), kind_name(kind), ratio, 100 * fill, kSettleFrames + 1, kStreamFrames,
-                kStreamFrames, 100 * kFillTarget);
-    std::printf("quality %s %s %g:1: mean PSNR %.3f dB below the post-compression optimum over frames %u to %u "
-                "(target %.1f dB, make test-full TESTS=top_lossy_targets)\n",
-                name.c_str(), kind_name(kind), ratio, gap, kSettleFrames + 1, kStreamFrames,
-                kPsnrGapTarget);
+    const std::string target = std::string("make test-full TESTS=") + sim.test();
+    const bool whole = fits_whole(jobs.front().config, jobs.front().planes);
+    std::printf("rate %s: mean fill %.2f%% of budget over frames %u to %u of %u (target %.0f%% at 10:1, %s)%s\n",
+                name.c_str(), 100 * fill, kSettleFrames + 1, kStreamFrames, kStreamFrames, 100 * kFillTarget,
+                target.c_str(), whole ? ", every pass fits the budget, so the fill is not held to the target" : "");
+    std::printf("quality %s: mean PSNR %.3f dB below the post-compression optimum over frames %u to %u "
+                "(target %.1f dB, %s)\n",
+                name.c_str(), gap, kSettleFrames + 1, kStreamFrames, kPsnrGapTarget,
+                target.c_str());
     std::fflush(stdout);
-    if (ratio == 10)
-      sim.check(fill >= kFillTarget, "%s: mean fill %.2f%% at 10:1 misses %.0f%%", name.c_str(), 100 * fill,
+    if (ratio == 10 && !whole)
+      sim.check(fill >= kFillTarget, "%s: mean fill %.2f%% misses %.0f%%", name.c_str(), 100 * fill,
                 100 * kFillTarget);
-    sim.check(gap <= kPsnrGapTarget, "%s %g:1: PSNR %.3f dB below the optimum misses %.1f dB", name.c_str(), ratio,
-              gap, kPsnrGapTarget);
+    sim.check(gap <= kPsnrGapTarget, "%s: PSNR %.3f dB below the optimum misses %.1f dB", name.c_str(), gap,
+              kPsnrGapTarget);
   }
 }
 
@@ -418,6 +410,10 @@ int main(int argc, char** argv) {
   sim.plusarg("peak", peak_folder);
   uint64_t short_only = 0;
   sim.plusarg("short", short_only);
+  uint64_t ratio = 0;
+  sim.plusarg("ratio", ratio);
+  std::vector<double> ratios{4, 10, 20};
+  if (ratio != 0) ratios = {static_cast<double>(ratio)};
 
   Rig rig(sim);
   SpillWatch spill(sim.top());
@@ -433,8 +429,16 @@ int main(int argc, char** argv) {
     short_case(context);
   } else if (test == "top_lossy") {
     matrix(context, folder);
-  } else if (test == "top_lossy_targets") {
-    targets(context, peak_folder);
+  } else if (test == "top_lossy_targets" || test == "top_lossy_figures") {
+    if (test == "top_lossy_targets") targets(context, peak_folder);
+    const std::vector<std::string> frames = test == "top_lossy_targets" ? figure_frames() : large_figure_frames();
+    const std::string name = frames[(sim.seed() - 1) % frames.size()];
+    figures(context, {name, figure_kind(bench.frame(name)), 5, false, Steps::kFine, 0, 1}, ratios);
+  } else if (test == "top_lossy_tiles") {
+    // A noise tile beside a flat tile, where the frame's allotment must let the noise tile take
+    // nearly the whole budget
+    bench.add_frame(noise_beside_flat(bench.frame("noise_352x288_gray12"), 256, 128));
+    figures(context, {"noise_beside_flat_256x128", Kind::kGray, 5, false, Steps::kFine, 0, 1, 0, 0, 128, 128}, {10});
   } else {
     sim.error("unknown test %s", test.c_str());
   }

@@ -1,7 +1,7 @@
 # fj_top with eight channels at once, each with its own configuration, on the shared fj_top model
 # build: byte equality with the encoder model, ffmpeg, the codestream invariants, per-channel drops,
 # shadow changes, reset under traffic, isolation, dispatch shares and throughput. +short=1 runs the
-# short case alone; +irreversible=1 makes the throughput frames 9/7.
+# short case alone; +irreversible=0 leaves the 9/7 frames out.
 TOP_MULTI_CPP := dv/tests/top_multi/top_multi.cpp $(TOP_BENCH_CPP)
 TOP_MULTI_ARGS := +frames=dv/tests/cases/frames
 
@@ -28,6 +28,32 @@ multi_mixed_ARGS       := $(TOP_MULTI_ARGS)
 multi_mixed_SIMULATORS := verilator
 multi_mixed_OUTSIDE_CI := 1
 
+# Tile-part frames of every order on one channel, one frame after another (+part=n runs row n of the
+# table alone), 9/7 with four layers under +irreversible=1
+TESTS += multi_parts
+multi_parts_TOP        := fj_top
+multi_parts_F          := dv/tests/top/tb.f
+multi_parts_CPP        := $(TOP_MULTI_CPP)
+multi_parts_BUILD_AS   := multi_short
+multi_parts_SEEDS      := 1
+multi_parts_CYCLES     := 4000000
+multi_parts_ARGS       := $(TOP_MULTI_ARGS)
+multi_parts_SIMULATORS := verilator
+multi_parts_OUTSIDE_CI := 1
+
+# Forty frames over eight channels: every order, 4:4:4 and 4:2:2, one layer of 5/3 and four of 9/7,
+# default and small precincts, tile-parts (+feature=n runs row n alone)
+TESTS += multi_features
+multi_features_TOP        := fj_top
+multi_features_F          := dv/tests/top/tb.f
+multi_features_CPP        := $(TOP_MULTI_CPP)
+multi_features_BUILD_AS   := multi_short
+multi_features_SEEDS      := 1
+multi_features_CYCLES     := 20000000
+multi_features_ARGS       := $(TOP_MULTI_ARGS)
+multi_features_SIMULATORS := verilator
+multi_features_OUTSIDE_CI := 1
+
 # RING mid-tile, a held-full ring, an AXI read error and BUDGET on four channels beside four good ones
 TESTS += multi_drops
 multi_drops_TOP        := fj_top
@@ -52,7 +78,8 @@ multi_isolation_ARGS       := $(TOP_MULTI_ARGS)
 multi_isolation_SIMULATORS := verilator
 multi_isolation_OUTSIDE_CI := 1
 
-# Weights 1:1:2:2:4:4:8:8 with every channel backlogged; prints each channel's share
+# Weights 1:1:2:2:4:4:8:8 with every channel backlogged; coder shares over every 256-block window,
+# held to 5% of the weight share (+fair_frames=k queues k frames per unit of weight)
 TESTS += multi_fairness
 multi_fairness_TOP        := fj_top
 multi_fairness_F          := dv/tests/top/tb.f

@@ -1,5 +1,6 @@
 // fj_top with eight channels at once: own configurations, drops, shadow changes, isolation and shares
 #include <algorithm>
+#include <cmath>
 #include <cinttypes>
 #include <cstdint>
 #include <cstdio>
@@ -13,6 +14,7 @@
 #include "Vfj_top.h"
 #include "axi_mem.h"
 #include "axil_driver.h"
+#include "fj_model_codestream.h"
 #include "fj_model_encoder.h"
 #include "fj_model_frame.h"
 #include "fj_regs.h"
@@ -23,9 +25,16 @@ namespace {
 
 using namespace fj::top;
 
-// Codestream and coded-scratch write bursts of each channel, from the write address channel
+// Coder write bursts (coded data and block records) into each channel's coded ring, from the write
+// address channel; with record set, every burst is kept in order
 class WriteWatch : public fj::Agent {
  public:
+  struct Burst {
+    uint64_t cycle;
+    unsigned channel;
+    unsigned beats;
+  };
+
   explicit WriteWatch(Top& top) : top_(top) {}
   void drive(const fj::Tick&) override {}
   void commit(const fj::Tick& tick) override {
@@ -33,10 +42,17 @@ class WriteWatch : public fj::Agent {
     const unsigned client = (top_.m_axi_awid >> 4) & 3u;
     const uint32_t address = top_.m_axi_awaddr;
     if (client != 1 || address < kCodedBase || address >= kCodedBase + kChannels * kScratchBytes) return;
-    coded_beats[(address - kCodedBase) / kScratchBytes] += top_.m_axi_awlen + 1u;
+    const unsigned channel = (address - kCodedBase) / kScratchBytes;
+    coded_beats[channel] += top_.m_axi_awlen + 1u;
+    if (record) bursts.push_back(Burst{tick.cycle, channel, top_.m_axi_awlen + 1u});
   }
-  void clear() { std::fill(std::begin(coded_beats), std::end(coded_beats), 0); }
+  void clear() {
+    std::fill(std::begin(coded_beats), std::end(coded_beats), 0);
+    bursts.clear();
+  }
   uint64_t coded_beats[kChannels] = {};
+  bool record = false;
+  std::vector<Burst> bursts;
 
  private:
   Top& top_;
@@ -59,9 +75,22 @@ struct Traffic {
   std::map<uint32_t, uint64_t> pushed;
   std::map<uint32_t, uint64_t> latency;
   std::map<uint32_t, unsigned> channel;
+  std::map<std::string, std::vector<uint8_t>> streams;  // by label
   uint64_t first_push = 0;
   uint64_t last_completion = 0;
 };
+
+// SOT fields of a codestream, for a frame that differs from the model
+void print_tile_parts(const char* whose, const std::string& label, const std::vector<uint8_t>& stream) {
+  model::CodestreamView view;
+  std::string error;
+  const bool parsed = model::parse_codestream(stream, &view, &error);
+  std::printf("%s tile-parts of %s:", whose, label.c_str());
+  for (const model::TilePartView& part : view.tile_parts)
+    std::printf(" [SOT at %zu Isot %d Psot %zu TPsot %d TNsot %d]", part.offset, part.tile, part.length, part.part,
+                part.parts);
+  std::printf("%s%s\n", parsed ? "" : ", parse stops: ", parsed ? "" : error.c_str());
+}
 
 // Feeds each channel's frames in order as its descriptor queue takes them and checks every
 // completion, with all channels running at once
@@ -74,6 +103,11 @@ void run_channels(Context& t, std::vector<std::deque<FrameJob>> lanes, Traffic* 
   traffic->first_push = sim.cycle();
   bench.on_good_frame([&](const FrameJob& job, const FrameResult& result) {
     traffic->latency[job.tag] = result.cycle - traffic->pushed[job.tag];
+    traffic->streams[job.label] = result.codestream;
+    if (result.codestream != job.expected.codestream) {
+      print_tile_parts("model", job.label, job.expected.codestream);
+      print_tile_parts("block", job.label, result.codestream);
+    }
     traffic->last_completion = std::max(traffic->last_completion, result.cycle);
   });
 
@@ -165,8 +199,19 @@ std::string variant_label(const Variant& v, unsigned channel) {
   return text;
 }
 
-// A channel's frame of a variant, with the weight and, for a trimmed variant, a budget a third of
-// the way from the fixed costs to the full size
+// A budget a third of the way from the fixed costs to the full size
+void trim_job(Context& t, FrameJob& job) {
+  const int64_t floor_bytes =
+      job.expected.fixed_bytes + (job.expected.rate.empty_units + model::kUnitsPerByte - 1) / model::kUnitsPerByte;
+  const int64_t top = static_cast<int64_t>(job.expected.codestream.size());
+  job.config.set_budget(static_cast<uint32_t>(floor_bytes + (top - floor_bytes) / 3));
+  job.expected = model::encode_frame(job.planes, job.config);
+  job.label += " budget " + std::to_string(job.config.budget());
+  t.sim.check(job.expected.rate.trimmed, "%s: the model did not trim", job.label.c_str());
+  job.decode = DecodeCheck::kDecodes;
+}
+
+// A channel's frame of a variant, with the weight and, for a trimmed variant, a trimmed budget
 FrameJob variant_job(Context& t, const Variant& v, unsigned channel, unsigned weight = 1) {
   Bench& bench = t.bench;
   const model::Frame& frame = bench.frame(v.frame);
@@ -176,29 +221,33 @@ FrameJob variant_job(Context& t, const Variant& v, unsigned channel, unsigned we
   config.set_tile_parts(v.tile_parts && t.tile_parts);
   config.at(FJ_CFG_SCHED) = (weight << FJ_CFG_SCHED_WEIGHT_SHIFT) & FJ_CFG_SCHED_WEIGHT_MASK;
   const std::string label = variant_label(v, channel);
-  if (!v.trimmed) return bench.prepare(v.frame, config, label, channel);
-
   FrameJob job = bench.prepare(v.frame, config, label, channel);
-  const int64_t floor_bytes =
-      job.expected.fixed_bytes + (job.expected.rate.empty_units + model::kUnitsPerByte - 1) / model::kUnitsPerByte;
-  const int64_t top = static_cast<int64_t>(job.expected.codestream.size());
-  job.config.set_budget(static_cast<uint32_t>(floor_bytes + (top - floor_bytes) / 3));
-  job.expected = model::encode_frame(job.planes, job.config);
-  job.label += " budget " + std::to_string(job.config.budget());
-  t.sim.check(job.expected.rate.trimmed, "%s: the model did not trim", job.label.c_str());
-  job.decode = DecodeCheck::kDecodes;
+  if (v.trimmed) trim_job(t, job);
   return job;
+}
+
+// ffmpeg's decode of a 9/7 frame is held to the model's own reconstruction
+void expect_reconstruction(Context& t, FrameJob& job) {
+  std::string error;
+  job.decode = DecodeCheck::kReconstruction;
+  if (job.expected.status == model::FrameStatus::kOk &&
+      !model::decode_codestream(job.expected.codestream, job.config, &job.reconstruction, &error))
+    t.bench.fail("%s: model reconstruction: %s", job.label.c_str(), error.c_str());
 }
 
 // A 9/7 frame that loads its own settled threshold, so that its codestream does not depend on the
 // channel's frames before it
-FrameJob lossy_job(Context& t, const fj::lossy::LossyCase& lossy, unsigned channel) {
+FrameJob lossy_job(Context& t, const fj::lossy::LossyCase& lossy, unsigned channel, unsigned order = 0,
+                   bool tile_parts = false) {
   const model::Frame& frame = t.bench.frame(lossy.frame);
   model::EncoderConfig config = fj::lossy::lossy_config(frame, lossy);
+  config.set_order(order, lossy.layers);
+  config.set_tile_parts(tile_parts);
   const int16_t threshold = fj::lossy::case_threshold(frame, lossy);
   config.at(FJ_CFG_THRESHOLD) = FJ_CFG_THRESHOLD_LOAD_MASK | static_cast<uint16_t>(threshold);
   FrameJob job = t.bench.prepare(lossy.frame, config, "ch" + std::to_string(channel) + " 9/7 " + lossy.label(), channel);
-  job.decode = DecodeCheck::kDecodes;
+  job.label += tile_parts ? " parts" : "";
+  expect_reconstruction(t, job);
   return job;
 }
 
@@ -248,8 +297,9 @@ void short_case(Context& t) {
 }
 
 // Two rounds of the eight configurations at once, turned by three channels between rounds; channel 3
-// changes its shadow configuration through APPLY between its frames, and a frame with precincts
-// below the default size is refused with CONFIG, as the Errors table of the specification states
+// changes its shadow configuration through APPLY between its frames, codes precincts below the
+// default size, and has a frame with a precinct exponent of zero above resolution 0 refused with
+// CONFIG
 void mixed_case(Context& t) {
   Bench& bench = t.bench;
   const unsigned turn = static_cast<unsigned>(t.sim.seed());
@@ -278,7 +328,9 @@ void mixed_case(Context& t) {
     }
     config = lossless_config(frame, 3, false);
     config.at(FJ_CFG_PRECINCT0) = 0xffff5566u;
-    FrameJob refused = bench.prepare("testsrc2_96x64_rgb8", config, "ch3 precincts below the default", 3);
+    lane.push_back(bench.prepare("testsrc2_96x64_rgb8", config, "ch3 precincts below the default", 3));
+    config.at(FJ_CFG_PRECINCT0) = 0xffff1066u;
+    FrameJob refused = bench.prepare("testsrc2_96x64_rgb8", config, "ch3 precinct exponent 0 at resolution 1", 3);
     refused.expected_status = kConfig;
     lane.push_back(refused);
     lane.push_back(bench.prepare("testsrc2_96x64_rgb8", lossless_config(frame, 2, true), "ch3 after CONFIG", 3));
@@ -314,6 +366,139 @@ void mixed_case(Context& t) {
   run_channels(t, lanes, &traffic);
 }
 
+// Tile-part frames of every order on channel 0, one after another. RLCP and RPCL start a tile-part
+// at each resolution, CPRL at each component, LRCP at each layer, and PCRL keeps one per tile.
+struct PartsFrame {
+  const char* frame;
+  unsigned levels;
+  bool block32;
+  unsigned order;
+  unsigned layers;
+  unsigned width;  // crop and tile width, or the whole frame as one tile
+  unsigned height;
+  unsigned tile_width;
+  bool trimmed;
+};
+
+const PartsFrame kPartsFrames[] = {
+    {"testsrc2_96x64_rgb8", 3, true, 1, 2, 32, 32, 32, false},
+    {"flatdev_97x65_gray10", 1, false, 2, 2, 0, 0, 0, false},
+    {"smptebars_97x65_rgb12", 4, false, 0, 4, 0, 0, 0, true},
+    {"checker_128x96_yuv422_10", 2, true, 4, 2, 48, 32, 48, false},
+    {"mandelbrot_96x64_rgb10", 2, true, 3, 2, 64, 32, 32, false},
+    {"life_131x77_gray8", 2, true, 0, 2, 64, 32, 32, false},
+    {"zoneplate_97x65_yuv422_10", 2, true, 2, 1, 48, 32, 48, false},
+};
+constexpr unsigned kPartsFrameCount = sizeof(kPartsFrames) / sizeof(kPartsFrames[0]);
+
+FrameJob parts_job(Context& t, const PartsFrame& p) {
+  static const char* const orders[] = {"LRCP", "RLCP", "RPCL", "PCRL", "CPRL"};
+  model::EncoderConfig config = lossless_config(t.bench.frame(p.frame), p.levels, p.block32);
+  if (p.width != 0) {
+    config.set_frame(p.width, p.height);
+    config.set_tile(p.tile_width, p.height);
+  }
+  config.set_order(p.order, p.layers);
+  config.set_tile_parts(true);
+  char label[160];
+  std::snprintf(label, sizeof(label), "ch0 parts %s L%u %s %s x%u %ux%u", p.frame, p.levels, p.block32 ? "32" : "64",
+                orders[p.order], p.layers, p.width, p.height);
+  FrameJob job = t.bench.prepare(p.frame, config, label, 0);
+  if (p.trimmed) trim_job(t, job);
+  const model::EncodedFrame& expected = job.expected;
+  std::printf("%s: model %zu bytes, %" PRId64 " tile-parts:", job.label.c_str(), expected.codestream.size(),
+              expected.tile_part_count);
+  for (const model::EncodedTile& tile : expected.tiles) std::printf(" tile %" PRId64 " x%d", tile.index, tile.tile_parts);
+  std::printf("\n");
+  return job;
+}
+
+// Every row of the table and a 9/7 frame with four layers, or +part=n alone
+void parts_case(Context& t, uint64_t only) {
+  std::vector<std::deque<FrameJob>> lanes(kChannels);
+  for (unsigned k = 0; k < kPartsFrameCount; ++k)
+    if (only == UINT64_MAX || only == k) lanes[0].push_back(parts_job(t, kPartsFrames[k]));
+  if (t.irreversible && only == UINT64_MAX) {
+    fj::lossy::LossyCase lossy;
+    lossy.frame = "perlin_128x96_rgb8";
+    lossy.kind = fj::lossy::Kind::kIct;
+    lossy.levels = 3;
+    lossy.layers = 4;
+    lanes[0].push_back(lossy_job(t, lossy, 0, 0, true));
+  }
+  // the shadow copy of CFG_FORMAT keeps TILE_PARTS
+  if (!lanes[0].empty()) {
+    const uint32_t format = lanes[0].front().config.at(FJ_CFG_FORMAT);
+    t.bench.write(channel_register(0, FJ_CFG_FORMAT), format);
+    const uint32_t seen = t.bench.read(channel_register(0, FJ_CFG_FORMAT));
+    t.sim.check(seen == format, "CFG_FORMAT reads 0x%08x after a write of 0x%08x", seen, format);
+  }
+  Traffic traffic;
+  run_channels(t, lanes, &traffic);
+}
+
+// Every order with 4:4:4 and 4:2:2 frames, one layer of 5/3 and four layers of 9/7, default and small
+// precincts, all with tile-parts: forty frames shared out over the eight channels, so every channel
+// changes its configuration through APPLY between frames while the others run
+FrameJob feature_job(Context& t, unsigned index, unsigned channel) {
+  static const char* const orders[] = {"LRCP", "RLCP", "RPCL", "PCRL", "CPRL"};
+  const unsigned order = index % 5;
+  const bool chroma422 = (index / 5) % 2 != 0;
+  const bool irreversible = (index / 10) % 2 != 0;
+  const bool small = index / 20 != 0;
+  const char* name = chroma422 ? "zoneplate_97x65_yuv422_10" : "testsrc2_96x64_rgb8";
+  const model::Frame& frame = t.bench.frame(name);
+
+  model::EncoderConfig config;
+  if (irreversible) {
+    fj::lossy::LossyCase lossy;
+    lossy.frame = name;
+    lossy.kind = chroma422 ? fj::lossy::Kind::k422 : fj::lossy::Kind::kIct;
+    lossy.levels = 3;
+    lossy.block32 = true;
+    lossy.layers = 4;
+    lossy.width = 64;
+    lossy.height = 48;
+    config = fj::lossy::lossy_config(frame, lossy);
+  } else {
+    config = lossless_config(frame, 3, true);
+    config.set_frame(64, 48);
+    config.set_tile(64, 48);
+  }
+  config.set_order(order, irreversible ? 4 : 1);
+  config.set_tile_parts(true);
+  if (small) {
+    // 16x16 precincts at resolution 0 and 32x32 above, which shrink the blocks to 16x16
+    config.at(FJ_CFG_PRECINCT0) = 0x55555544u;
+    config.at(FJ_CFG_PRECINCT1) = 0x00005555u;
+  }
+  char label[160];
+  std::snprintf(label, sizeof(label), "ch%u %s %s %s x%u %s precincts parts", channel, name,
+                irreversible ? "9/7" : "5/3", orders[order], irreversible ? 4u : 1u, small ? "small" : "default");
+  if (!irreversible) return t.bench.prepare(name, config, label, channel);
+
+  // a loaded threshold that settles this frame, so the codestream does not depend on the channel's
+  // frames before it
+  const int16_t threshold = fj::lossy::settled_threshold(model::frame_planes(frame, config), config);
+  config.at(FJ_CFG_THRESHOLD) = FJ_CFG_THRESHOLD_LOAD_MASK | static_cast<uint16_t>(threshold);
+  FrameJob job = t.bench.prepare(name, config, label, channel);
+  expect_reconstruction(t, job);
+  return job;
+}
+
+// +feature=n runs row n of the forty alone on channel 0
+void features_case(Context& t, uint64_t only) {
+  constexpr unsigned kFeatureFrames = 40;
+  std::vector<std::deque<FrameJob>> lanes(kChannels);
+  for (unsigned k = 0; k < kFeatureFrames; ++k) {
+    if (only != UINT64_MAX && only != k) continue;
+    const unsigned channel = only == UINT64_MAX ? k % kChannels : 0;
+    lanes[channel].push_back(feature_job(t, k, channel));
+  }
+  Traffic traffic;
+  run_channels(t, lanes, &traffic);
+}
+
 // Drops on four channels while the other four run: a ring that fills mid-tile (1), a held-full ring
 // (2), an AXI error on pixel reads (5), a budget below the headers (6); every drop is followed by
 // a good frame on its channel
@@ -325,6 +510,16 @@ void drop_case(Context& t) {
   for (unsigned c : {0u, 3u, 4u, 7u}) {
     lanes[c].push_back(variant_job(t, kVariants[(c + turn) % kChannels], c));
     lanes[c].push_back(variant_job(t, kVariants[(c + turn + 3) % kChannels], c));
+  }
+
+  // a 9/7 frame with four layers and tile-parts among the good ones
+  if (t.irreversible) {
+    fj::lossy::LossyCase lossy;
+    lossy.frame = "mandelbrot_96x64_rgb10";
+    lossy.kind = fj::lossy::Kind::kPlain;
+    lossy.levels = 3;
+    lossy.layers = 4;
+    lanes[4].push_back(lossy_job(t, lossy, 4, 0, t.tile_parts));
   }
 
   // 1: four tiles, the ring room ends inside the third; the next frame fits from zero
@@ -452,6 +647,16 @@ void isolation_case(Context& t) {
   }
   if (bench.failed()) return;
 
+  // channels 0 to 6 write the same bytes in all three runs
+  for (const Traffic* run : {&noisy, &held}) {
+    for (const auto& [label, stream] : baseline.streams) {
+      if (label.rfind("ch7 ", 0) == 0) continue;
+      const auto found = run->streams.find(label);
+      sim.check(found != run->streams.end() && found->second == stream, "isolation: %s %s beside %s", label.c_str(),
+                found == run->streams.end() ? "missing" : "differs", run == &noisy ? "noise" : "a held-full ring");
+    }
+  }
+
   const double base = others_latency(baseline);
   const double with_noise = others_latency(noisy);
   const double with_held = others_latency(held);
@@ -466,12 +671,60 @@ void isolation_case(Context& t) {
             100.0 * (with_held / base - 1));
 }
 
-// Weights 1:1:2:2:4:4:8:8, every channel backlogged with the same frames; shares of coded blocks
-// and coded-scratch writes are printed over the time every channel still had frames queued
+// Coder work is observed at the AXI write port. Every coder write into a channel's coded ring
+// (client 1: coded passes and block records) is counted in beats, and since every channel codes
+// the same frames, equal work gives equal beats. The shares are taken over sliding windows of the
+// beats of 256 mean code-blocks, from the last channel's first coder write to the first channel's
+// last one, so that every channel has blocks to code throughout.
+struct FairnessFigures {
+  unsigned windows = 0;
+  double worst = 0;  // relative distance from the weight share
+  unsigned worst_channel = 0;
+  uint64_t worst_cycle = 0;
+  double worst_share = 0;
+};
+
+FairnessFigures fairness_windows(const std::vector<WriteWatch::Burst>& bursts, const unsigned* weights,
+                                 double window_beats) {
+  FairnessFigures figures;
+  unsigned weight_sum = 0;
+  for (unsigned c = 0; c < kChannels; ++c) weight_sum += weights[c];
+  uint64_t beats[kChannels] = {};
+  uint64_t total = 0;
+  size_t end = 0;
+  for (size_t begin = 0; begin < bursts.size(); ++begin) {
+    while (end < bursts.size() && static_cast<double>(total) < window_beats) {
+      beats[bursts[end].channel] += bursts[end].beats;
+      total += bursts[end].beats;
+      ++end;
+    }
+    if (static_cast<double>(total) < window_beats) break;
+    ++figures.windows;
+    for (unsigned c = 0; c < kChannels; ++c) {
+      const double share = static_cast<double>(beats[c]) / static_cast<double>(total);
+      const double target = static_cast<double>(weights[c]) / weight_sum;
+      const double distance = std::abs(share / target - 1);
+      if (distance > figures.worst) {
+        figures.worst = distance;
+        figures.worst_channel = c;
+        figures.worst_cycle = bursts[begin].cycle;
+        figures.worst_share = share;
+      }
+    }
+    beats[bursts[begin].channel] -= bursts[begin].beats;
+    total -= bursts[begin].beats;
+  }
+  return figures;
+}
+
+// Weights 1:1:2:2:4:4:8:8, every channel backlogged with the same frames, queues in proportion to
+// the weights; +fair_frames=k queues k frames per unit of weight
 void fairness_case(Context& t) {
   Bench& bench = t.bench;
   fj::Sim<Top>& sim = t.sim;
   const unsigned weights[kChannels] = {1, 1, 2, 2, 4, 4, 8, 8};
+  uint64_t per_weight = 2;
+  sim.plusarg("fair_frames", per_weight);
   const model::Frame& frame = bench.frame("zoneplate_256x160_gray10");
   std::vector<std::deque<FrameJob>> lanes(kChannels);
   int64_t blocks_per_frame = 0;
@@ -482,19 +735,19 @@ void fairness_case(Context& t) {
     config.set_tile(64, 64);
     // jobs of about a third of a mean block, so that dispatch and not admission sets the shares
     config.at(FJ_CFG_SCHED) = weights[c] | (2u << FJ_CFG_SCHED_COMMON_CAP_SHIFT) | (2500u << FJ_CFG_SCHED_JOB_CAP_SHIFT);
-    // a queue in proportion to the weight, so that every channel stays backlogged in the window
-    for (unsigned k = 0; k < weights[c] + 1; ++k)
-      lanes[c].push_back(bench.prepare("zoneplate_256x160_gray10", config,
-                                       "ch" + std::to_string(c) + " w" + std::to_string(weights[c]), c));
-    blocks_per_frame = static_cast<int64_t>(lanes[c].front().expected.tiles.front().blocks.size());
+    FrameJob job = bench.prepare("zoneplate_256x160_gray10", config, "ch" + std::to_string(c) + " w" +
+                                 std::to_string(weights[c]), c);
+    // one prepared frame queued again and again, each time under a tag of its own
+    for (unsigned k = 0; k < per_weight * weights[c] + 1; ++k) {
+      lanes[c].push_back(job);
+      lanes[c].back().tag = 0x10000u + (c << 12) + k;
+    }
+    blocks_per_frame = static_cast<int64_t>(job.expected.tiles.front().blocks.size());
     total += lanes[c].size();
   }
 
-  // the window ends when the first channel has no frame left to start
   t.writes.clear();
-  std::vector<unsigned> done(kChannels, 0);
-  uint64_t window_beats[kChannels] = {};
-  bool window_open = true;
+  t.writes.record = true;
   bench.on_good_frame(nullptr);
   std::vector<std::deque<FrameJob>> pending = lanes;
   size_t finished = 0;
@@ -502,22 +755,17 @@ void fairness_case(Context& t) {
   while (!bench.failed() && finished < total) {
     for (unsigned c = 0; c < kChannels; ++c) {
       if (pending[c].empty() || bench.outstanding(c) >= kQueueDepth - 1) continue;
+      // the configuration is applied with the first frame and kept for the rest
+      const bool first = pending[c].size() == lanes[c].size();
       const uint32_t status = bench.read(channel_register(c, FJ_CH_STATUS));
-      if ((status & FJ_CH_STATUS_PENDING_MASK) != 0) continue;
-      bench.push(pending[c].front());
+      if (first && (status & FJ_CH_STATUS_PENDING_MASK) != 0) continue;
+      bench.push(pending[c].front(), first);
       pending[c].pop_front();
     }
     bench.service_pending();
     for (unsigned c = 0; c < kChannels; ++c) {
       uint32_t tag = 0;
-      while (bench.service().has_entry(c) && bench.finish_next(c, 1, &tag)) {
-        ++finished;
-        if (window_open) ++done[c];
-      }
-      if (window_open && pending[c].empty() && bench.outstanding(c) == 0) {
-        window_open = false;
-        std::copy(std::begin(t.writes.coded_beats), std::end(t.writes.coded_beats), window_beats);
-      }
+      while (bench.service().has_entry(c) && bench.finish_next(c, 1, &tag)) ++finished;
     }
     if (sim.cycle() > limit) {
       bench.fail("fairness run still busy after %" PRIu64 " cycles", limit);
@@ -525,24 +773,49 @@ void fairness_case(Context& t) {
     }
     sim.step(32);
   }
+  t.writes.record = false;
   if (bench.failed()) return;
 
-  uint64_t beats = 0;
-  unsigned frames = 0;
-  for (unsigned c = 0; c < kChannels; ++c) {
-    beats += window_beats[c];
-    frames += done[c];
+  // every channel's frames are the same, so the mean beats of a block come from the whole run
+  uint64_t all_beats = 0;
+  for (unsigned c = 0; c < kChannels; ++c) all_beats += t.writes.coded_beats[c];
+  const double block_beats = static_cast<double>(all_beats) / static_cast<double>(total * blocks_per_frame);
+  uint64_t first[kChannels];
+  uint64_t last[kChannels] = {};
+  std::fill(std::begin(first), std::end(first), UINT64_MAX);
+  for (const WriteWatch::Burst& burst : t.writes.bursts) {
+    first[burst.channel] = std::min(first[burst.channel], burst.cycle);
+    last[burst.channel] = burst.cycle;
   }
-  std::printf("fairness: %u frames of %" PRId64 " blocks completed while every channel was backlogged\n", frames,
-              blocks_per_frame);
-  for (unsigned c = 0; c < kChannels; ++c) {
-    std::printf("fairness: channel %u weight %u: %u frames (%" PRId64 " coded blocks, %.1f%%), coded writes %.1f%%, "
-                "weight share %.1f%%\n",
-                c, weights[c], done[c], done[c] * blocks_per_frame, frames ? 100.0 * done[c] / frames : 0.0,
-                beats ? 100.0 * static_cast<double>(window_beats[c]) / static_cast<double>(beats) : 0.0,
+  const uint64_t region_start = *std::max_element(std::begin(first), std::end(first));
+  const uint64_t region_end = *std::min_element(std::begin(last), std::end(last));
+  std::vector<WriteWatch::Burst> region;
+  for (const WriteWatch::Burst& burst : t.writes.bursts)
+    if (burst.cycle >= region_start && burst.cycle < region_end) region.push_back(burst);
+
+  uint64_t region_beats[kChannels] = {};
+  uint64_t region_total = 0;
+  for (const WriteWatch::Burst& burst : region) {
+    region_beats[burst.channel] += burst.beats;
+    region_total += burst.beats;
+  }
+  std::printf("fairness: %zu frames of %" PRId64 " blocks, %.1f coder beats per block; backlogged from cycle %" PRIu64
+              " to %" PRIu64 ", %.0f blocks of work\n",
+              total, blocks_per_frame, block_beats, region_start, region_end,
+              static_cast<double>(region_total) / block_beats);
+  for (unsigned c = 0; c < kChannels; ++c)
+    std::printf("fairness: channel %u weight %u: %.2f%% of the coder beats, weight share %.2f%%\n", c, weights[c],
+                region_total ? 100.0 * static_cast<double>(region_beats[c]) / static_cast<double>(region_total) : 0.0,
                 100.0 * weights[c] / 30.0);
-  }
-  sim.check(frames > 0 && beats > 0, "fairness: nothing was coded while every channel was backlogged");
+
+  const FairnessFigures figures = fairness_windows(region, weights, 256 * block_beats);
+  std::printf("fairness: %u windows of 256 blocks; worst: channel %u (weight %u) at %.2f%% against %.2f%%, %.1f%% "
+              "off, in the window from cycle %" PRIu64 "\n",
+              figures.windows, figures.worst_channel, weights[figures.worst_channel], 100.0 * figures.worst_share,
+              100.0 * weights[figures.worst_channel] / 30.0, 100.0 * figures.worst, figures.worst_cycle);
+  sim.check(figures.windows > 0, "fairness: the backlogged stretch is shorter than one window of 256 blocks");
+  sim.check(figures.worst <= 0.05, "fairness: channel %u is %.1f%% off its weight share in a window of 256 blocks",
+            figures.worst_channel, 100.0 * figures.worst);
 }
 
 // Four equal-weight channels, five levels, 64x64 blocks, budgets at 10:1, two frames of at most
@@ -600,7 +873,7 @@ int main(int argc, char** argv) {
   sim.plusarg("frames", folder);
   uint64_t short_only = 0;
   sim.plusarg("short", short_only);
-  uint64_t filter97 = 0;
+  uint64_t filter97 = 1;
   sim.plusarg("irreversible", filter97);
   uint64_t tile_parts = 1;
   sim.plusarg("tile_parts", tile_parts);
@@ -638,6 +911,14 @@ int main(int argc, char** argv) {
     short_case(context);
   } else if (test == "multi_mixed") {
     mixed_case(context);
+  } else if (test == "multi_parts") {
+    uint64_t part = UINT64_MAX;
+    sim.plusarg("part", part);
+    parts_case(context, part);
+  } else if (test == "multi_features") {
+    uint64_t feature = UINT64_MAX;
+    sim.plusarg("feature", feature);
+    features_case(context, feature);
   } else if (test == "multi_drops") {
     drop_case(context);
   } else if (test == "multi_isolation") {
