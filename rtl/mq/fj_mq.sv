@@ -27,6 +27,7 @@ module fj_mq
   logic     [NumCoders-1:0]                 alloc_req_valid;
   logic     [NumCoders-1:0]                 alloc_req_ready;
   channel_t [NumCoders-1:0]                 alloc_req_channel;
+  context_t [NumCoders-1:0]                 alloc_req_context;
   logic     [NumCoders-1:0][TileIndexW-1:0] alloc_req_tile;
   logic     [NumCoders-1:0][ JobBytesW-1:0] alloc_req_bytes;
   logic     [NumCoders-1:0]                 alloc_rsp_valid;
@@ -58,6 +59,7 @@ module fj_mq
         .alloc_req_valid  (alloc_req_valid[coder]),
         .alloc_req_ready  (alloc_req_ready[coder]),
         .alloc_req_channel(alloc_req_channel[coder]),
+        .alloc_req_context(alloc_req_context[coder]),
         .alloc_req_tile   (alloc_req_tile[coder]),
         .alloc_req_bytes  (alloc_req_bytes[coder]),
         .alloc_rsp_valid  (alloc_rsp_valid[coder]),
@@ -87,6 +89,7 @@ module fj_mq
       .alloc_req_valid  (alloc_req_valid),
       .alloc_req_ready  (alloc_req_ready),
       .alloc_req_channel(alloc_req_channel),
+      .alloc_req_context(alloc_req_context),
       .alloc_req_tile   (alloc_req_tile),
       .alloc_req_bytes  (alloc_req_bytes),
       .alloc_rsp_valid  (alloc_rsp_valid),

@@ -19,6 +19,7 @@ module fj_mq_arb
     input  logic               [NumCoders-1:0]                 alloc_req_valid,
     output logic               [NumCoders-1:0]                 alloc_req_ready,
     input  channel_t           [NumCoders-1:0]                 alloc_req_channel,
+    input  context_t           [NumCoders-1:0]                 alloc_req_context,
     input  logic               [NumCoders-1:0][TileIndexW-1:0] alloc_req_tile,
     input  logic               [NumCoders-1:0][ JobBytesW-1:0] alloc_req_bytes,
     output logic               [NumCoders-1:0]                 alloc_rsp_valid,
@@ -75,6 +76,7 @@ module fj_mq_arb
   logic     [CoderSlots-1:0][   MemLenW-1:0] req_len_view;
   beat_t    [CoderSlots-1:0]                 beat_view;
   channel_t [CoderSlots-1:0]                 alloc_channel_view;
+  context_t [CoderSlots-1:0]                 alloc_context_view;
   logic     [CoderSlots-1:0][TileIndexW-1:0] alloc_tile_view;
   logic     [CoderSlots-1:0][ JobBytesW-1:0] alloc_bytes_view;
   job_t     [CoderSlots-1:0]                 done_job_view;
@@ -86,6 +88,7 @@ module fj_mq_arb
   assign req_len_view       = $bits(req_len_view)'(wr_req_len);
   assign beat_view          = $bits(beat_view)'(wr_beat);
   assign alloc_channel_view = $bits(alloc_channel_view)'(alloc_req_channel);
+  assign alloc_context_view = $bits(alloc_context_view)'(alloc_req_context);
   assign alloc_tile_view    = $bits(alloc_tile_view)'(alloc_req_tile);
   assign alloc_bytes_view   = $bits(alloc_bytes_view)'(alloc_req_bytes);
   assign done_job_view      = $bits(done_job_view)'(done_job);
@@ -195,6 +198,8 @@ module fj_mq_arb
   // Allocation requests, answered in request order
   logic req_valid_q;
   channel_t req_channel_q;
+  context_t req_context_q;
+  logic [CoderW-1:0] req_coder_q;
   logic [TileIndexW-1:0] req_tile_q;
   logic [JobBytesW-1:0] req_bytes_q;
   logic [CoderW-1:0] alloc_pointer_q;
@@ -244,6 +249,8 @@ module fj_mq_arb
   always_ff @(posedge clk) begin
     if (alloc_grant) begin
       req_channel_q <= alloc_channel_view[alloc_pick.index];
+      req_context_q <= alloc_context_view[alloc_pick.index];
+      req_coder_q <= alloc_pick.index;
       req_tile_q <= alloc_tile_view[alloc_pick.index];
       req_bytes_q <= alloc_bytes_view[alloc_pick.index];
       order_q[order_write_q] <= alloc_pick.index;
@@ -252,6 +259,8 @@ module fj_mq_arb
 
   assign alloc.req_valid = req_valid_q;
   assign alloc.req_channel = req_channel_q;
+  assign alloc.req_context = req_context_q;
+  assign alloc.req_coder = req_coder_q;
   assign alloc.req_tile = req_tile_q;
   assign alloc.req_bytes = req_bytes_q;
 

@@ -26,6 +26,7 @@ module fj_mq_coder
     output logic                         alloc_req_valid,
     input  logic                         alloc_req_ready,
     output channel_t                     alloc_req_channel,
+    output context_t                     alloc_req_context,
     output logic        [TileIndexW-1:0] alloc_req_tile,
     output logic        [ JobBytesW-1:0] alloc_req_bytes,
     input  logic                         alloc_rsp_valid,
@@ -361,6 +362,7 @@ module fj_mq_coder
 
   assign alloc_req_valid = drain_state_q == DRAIN_ALLOC;
   assign alloc_req_channel = drain_job_q.channel;
+  assign alloc_req_context = drain_job_q.context_id;
   assign alloc_req_tile = drain_job_q.tile_index;
   assign alloc_req_bytes = drain_bytes_q;
 

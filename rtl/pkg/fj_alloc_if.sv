@@ -5,7 +5,9 @@ interface fj_alloc_if;
   // coded-area space for one finished job
   logic                      req_valid;
   logic                      req_ready;
+  logic     [    CoderW-1:0] req_coder;
   channel_t                  req_channel;
+  context_t                  req_context;
   logic     [TileIndexW-1:0] req_tile;
   logic     [          31:0] req_bytes;
 
@@ -21,7 +23,9 @@ interface fj_alloc_if;
 
   modport coder(
       output req_valid,
+      output req_coder,
       output req_channel,
+      output req_context,
       output req_tile,
       output req_bytes,
       input req_ready,
@@ -35,7 +39,9 @@ interface fj_alloc_if;
   );
   modport sched(
       input req_valid,
+      input req_coder,
       input req_channel,
+      input req_context,
       input req_tile,
       input req_bytes,
       output req_ready,

@@ -29,6 +29,12 @@ module fj_sched
   localparam int unsigned NumFrames = NumChannels * NumContexts;
   localparam int unsigned FrameW = ChannelW + ContextW;
 
+  // The context picks, the counts of frames in flight and the start order of
+  // frame reports are written for two frame contexts per channel
+  if (NumContexts != 2 || ContextW != 1) begin : g_two_contexts
+    $error("fj_sched expects two frame contexts per channel");
+  end
+
   typedef enum logic [1:0] {
     START_IDLE,
     START_WAIT,
@@ -299,8 +305,7 @@ module fj_sched
   assign ctx_rd.req_word    = walker_req_word[session_owner_q];
 
   // -------------------------------------------------------------------------
-  // CONFIG completions. The offset would be the output ring's write pointer,
-  // which the scheduler cannot see, so it is sent as zero.
+  // CONFIG completions, at the output ring's write pointer
 
   fj_rr_arb #(
       .N(NumChannels)
@@ -393,6 +398,7 @@ module fj_sched
       .req_valid   (alloc.req_valid),
       .req_ready   (alloc.req_ready),
       .req_channel (alloc.req_channel),
+      .req_context (alloc.req_context),
       .req_tile    (alloc.req_tile),
       .req_bytes   (alloc.req_bytes),
       .rsp_valid   (alloc.rsp_valid),
@@ -433,6 +439,8 @@ module fj_sched
       .job_valid   (job_valid),
       .job_ready   (job_ready),
       .job_data    (job_data),
+      .drain_valid (alloc.req_valid && alloc.req_ready),
+      .drain_coder (alloc.req_coder),
       .done_valid  (alloc.done_valid),
       .done_ready  (alloc.done_ready),
       .done_coder  (alloc.done_coder),
@@ -459,11 +467,15 @@ module fj_sched
   // Frame reports
 
   // A channel's frames go to rate control in the order they started, so the
-  // newer context waits while the older one is still being walked or coded
+  // newer context waits while the older one is still being walked or coded.
+  // With two contexts per channel the older frame is the other context.
   for (genvar f = 0; f < NumFrames; f++) begin : g_coded_pending
+    localparam int unsigned Channel = f / NumContexts;
+    localparam int unsigned Context = f % NumContexts;
     logic older_open;
-    assign older_open = newest_q[f/NumContexts] == context_t'(f % NumContexts) &&
-        frame_state_q[f^1] inside {CTX_STARTED, CTX_SETUP, CTX_ADMIT, CTX_CODING};
+    assign older_open = newest_q[Channel] == context_t'(Context) &&
+        frame_state_q[{channel_t'(Channel), !context_t'(Context)}] inside
+        {CTX_STARTED, CTX_SETUP, CTX_ADMIT, CTX_CODING};
     assign coded_pending[f] = frame_state_q[f] == CTX_CODING && blocks_left_q[f] == '0 &&
         !older_open;
   end

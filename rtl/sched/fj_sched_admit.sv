@@ -174,7 +174,7 @@ module fj_sched_admit
         admissible_q[c] <= offered_q[c] && offer_valid[c] && coef_consume_q[c] <= coef_free_q[c] &&
             coded_consume_q[c] <= coded_free_q[c] &&
             coef_count_q[c] != (CoefFifoPtrW + 1)'(CoefFifoDepth) &&
-            !entry_busy[c][offer[c].tile_index[TileEntryW-1:0]];
+            !entry_busy[c][tile_entry(offer[c].context_id, offer[c].tile_index)];
       end
     end
 

@@ -1,9 +1,11 @@
 // Coded-area pointers of the tiles open for coding. Each channel has four
-// entries, picked by the low two bits of the tile index; admission opens an
-// entry only when it is free, and the entry closes when the tile's last
-// block is done. An allocation request is answered with the tile's data
-// pointer three cycles after its handshake, and the pointer moves on by the
-// request's bytes rounded up to 16, one request per cycle.
+// entries per frame context, picked by the context and the low two bits of
+// the tile index, so a channel's next frame can be admitted while its last
+// one is still coding. Admission opens an entry only when it is free, and the
+// entry closes when the tile's last block is done. An allocation request is
+// answered with the tile's data pointer three cycles after its handshake, and
+// the pointer moves on by the request's bytes rounded up to 16, one request
+// per cycle.
 module fj_sched_alloc
   import fj_pkg::*;
   import fj_sched_pkg::*;
@@ -14,9 +16,9 @@ module fj_sched_alloc
     // Tile opened by admission
     input logic                       open_valid,
     input channel_t                   open_channel,
-    // The context and tile of an entry are checked, not stored
-    /* verilator lint_off UNUSEDSIGNAL */
     input context_t                   open_context,
+    // The low tile-index bits pick the entry
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic     [ TileIndexW-1:0] open_tile,
     /* verilator lint_on UNUSEDSIGNAL */
     input addr_t                      open_pointer,
@@ -24,7 +26,7 @@ module fj_sched_alloc
 
     // Block whose last job is done
     input logic        close_valid,
-    // Only the tile of a closing block is needed here
+    // Only the frame and tile of a closing block are needed here
     /* verilator lint_off UNUSEDSIGNAL */
     input block_done_t close_block,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -33,6 +35,7 @@ module fj_sched_alloc
     input  logic                      req_valid,
     output logic                      req_ready,
     input  channel_t                  req_channel,
+    input  context_t                  req_context,
     // The low tile-index bits pick the entry, and an open entry is unique
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic     [TileIndexW-1:0] req_tile,
@@ -64,11 +67,13 @@ module fj_sched_alloc
   logic                                     rsp_valid_q;
   addr_t                                    rsp_addr_q;
 
-  assign open_entry  = {open_channel, open_tile[TileEntryW-1:0]};
-  assign close_entry = {close_block.channel, close_block.tile_index[TileEntryW-1:0]};
+  assign open_entry = {open_channel, tile_entry(open_context, open_tile)};
+  assign close_entry = {
+    close_block.channel, tile_entry(close_block.context_id, close_block.tile_index)
+  };
 
   // Nothing is taken during reset
-  assign req_ready   = rst_n;
+  assign req_ready = rst_n;
 
   // Entries
   always_ff @(posedge clk) begin
@@ -95,7 +100,7 @@ module fj_sched_alloc
 
   always_ff @(posedge clk) begin
     if (req_valid && req_ready) begin
-      entry1_q <= {req_channel, req_tile[TileEntryW-1:0]};
+      entry1_q <= {req_channel, tile_entry(req_context, req_tile)};
       size1_q  <= (req_bytes + 32'd15) & ~32'd15;
     end
   end

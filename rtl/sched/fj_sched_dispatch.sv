@@ -4,11 +4,12 @@
 // cycle the oldest ready slot of every channel is found through an age
 // matrix and its charge (work times 32768 / weight) and virtual finish time
 // are computed. Dispatch is WF2Q+: among the channels whose virtual start is
-// not ahead of the system virtual time, the smallest finish wins the lowest
-// idle coder. A winner sits out the cycles its next candidate needs to come
-// through, so we make one decision per cycle but a channel wins at most every
-// sixth. A job's done brings the slot's next job in, or frees the slot after
-// its last job.
+// not ahead of the system virtual time, the smallest finish wins a coder, an
+// empty one first and otherwise one whose single job has asked for coded
+// space, so the coder scans its next job while the first drains. A winner
+// sits out the cycles its next candidate needs to come through, so we make
+// one decision per cycle but a channel wins at most every sixth. A job's done
+// brings the slot's next job in, or frees the slot after its last job.
 module fj_sched_dispatch
   import fj_pkg::*;
   import fj_sched_pkg::*;
@@ -37,6 +38,10 @@ module fj_sched_dispatch
     output logic [NumCoders-1:0] job_valid,
     input  logic [NumCoders-1:0] job_ready,
     output job_t [NumCoders-1:0] job_data,
+
+    // Coded-space requests, which mark a coder's job as draining
+    input logic              drain_valid,
+    input logic [CoderW-1:0] drain_coder,
 
     // Job completions
     input  logic              done_valid,
@@ -147,8 +152,11 @@ module fj_sched_dispatch
   logic         [  NumChannels-1:0]                   earliest;
   logic         [  NumChannels-1:0]                   eligible;
   logic         [  NumChannels-1:0]                   winner;
-  logic         [    NumCoders-1:0]                   coder_busy_q;
-  logic         [    NumCoders-1:0]                   coder_idle;
+  logic         [    NumCoders-1:0][  CoderJobsW-1:0] coder_jobs_q;
+  logic         [    NumCoders-1:0]                   coder_drains_q;
+  logic         [    NumCoders-1:0]                   coder_loading;
+  logic         [    NumCoders-1:0]                   coder_empty;
+  logic         [    NumCoders-1:0]                   coder_room;
   logic                                               coder_found;
   logic         [       CoderW-1:0]                   coder_pick;
   vtime_t       [  NumChannels-1:0]                   vtime_q;
@@ -303,7 +311,7 @@ module fj_sched_dispatch
   );
 
   // -------------------------------------------------------------------------
-  // Completions: the coder is idle again, and the slot takes its next job or
+  // Completions: the coder has room again, and the slot takes its next job or
   // goes back to the free pool
 
   assign done_ready = rst_n;
@@ -560,22 +568,33 @@ module fj_sched_dispatch
     end
   end
 
-  // Decision. The earliest start among the waiting channels is eligible,
-  // which stands for raising the system virtual time to it, so dispatch is
-  // work conserving even while the system virtual time lags.
-  assign coder_idle = ~coder_busy_q & ~(issue_q ? NumCoders'(1) << issue_coder_q : '0);
+  // Coder choice. A coder takes a second job only once its first has asked
+  // for coded space. Were it given one as soon as it has a free bank, a
+  // channel with many slots would keep two jobs in every coder and take the
+  // coders by its slot count rather than its weight. A coder whose job
+  // register is full, or is being loaded, takes no other job until the coder
+  // has taken that one.
+  for (genvar k = 0; k < NumCoders; k++) begin : g_coder_room
+    assign coder_loading[k] = job_valid_q[k] || (issue_q && issue_coder_q == CoderW'(k));
+    assign coder_empty[k] = coder_jobs_q[k] == '0 && !coder_loading[k];
+    assign coder_room[k] = !coder_loading[k] &&
+        (coder_jobs_q[k] == '0 || (coder_jobs_q[k] < CoderJobsW'(CoderJobs) && coder_drains_q[k]));
+  end
 
   always_comb begin
-    coder_found = 1'b0;
+    coder_found = coder_room != '0;
     coder_pick  = '0;
     for (int k = NumCoders - 1; k >= 0; k--) begin
-      if (coder_idle[k]) begin
-        coder_found = 1'b1;
-        coder_pick  = CoderW'(k);
-      end
+      if (coder_room[k]) coder_pick = CoderW'(k);
+    end
+    for (int k = NumCoders - 1; k >= 0; k--) begin
+      if (coder_empty[k]) coder_pick = CoderW'(k);
     end
   end
 
+  // Decision. The earliest start among the waiting channels is eligible,
+  // which stands for raising the system virtual time to it, so dispatch is
+  // work conserving even while the system virtual time lags.
   assign waiting = started_q & cand_valid_q;
 
   for (genvar c = 0; c < NumChannels; c++) begin : g_winner
@@ -716,19 +735,27 @@ module fj_sched_dispatch
     issue_job.record_addr  = issue_header.record_addr;
   end
 
+  // Jobs held by each coder, from issue to the done report. A coder's drain
+  // mark is set by its space request and cleared by its next issue. The
+  // request that comes with an issue belongs to the older job, so the issue
+  // wins, and the new job has not drained.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      job_valid_q  <= '0;
-      coder_busy_q <= '0;
+      job_valid_q    <= '0;
+      coder_jobs_q   <= '0;
+      coder_drains_q <= '0;
     end else begin
       for (int k = 0; k < NumCoders; k++) begin
-        if (issue_q && issue_coder_q == CoderW'(k)) begin
-          job_valid_q[k]  <= 1'b1;
-          coder_busy_q[k] <= 1'b1;
-        end else begin
-          if (job_ready[k]) job_valid_q[k] <= 1'b0;
-          if (done1_q && done1_coder_q == CoderW'(k)) coder_busy_q[k] <= 1'b0;
-        end
+        logic issued;
+        logic finished;
+        issued   = issue_q && issue_coder_q == CoderW'(k);
+        finished = done1_q && done1_coder_q == CoderW'(k);
+        if (issued) job_valid_q[k] <= 1'b1;
+        else if (job_ready[k]) job_valid_q[k] <= 1'b0;
+        if (issued && !finished) coder_jobs_q[k] <= coder_jobs_q[k] + 1'b1;
+        else if (finished && !issued) coder_jobs_q[k] <= coder_jobs_q[k] - 1'b1;
+        if (issued) coder_drains_q[k] <= 1'b0;
+        else if (drain_valid && drain_coder == CoderW'(k)) coder_drains_q[k] <= 1'b1;
       end
     end
   end

@@ -20,9 +20,17 @@ package fj_sched_pkg;
   localparam int unsigned JobTableAddrW = SlotW + $clog2(MaxJobs);
   localparam int unsigned JobEntryW = WorkW + PlaneW;
 
-  // Tiles open for coding per channel, indexed by the low tile-index bits
-  localparam int unsigned TileEntries = 4;
-  localparam int unsigned TileEntryW = 2;
+  // Jobs a coder holds: one that drains and the next, which it scans meanwhile
+  localparam int unsigned CoderJobs = 2;
+  localparam int unsigned CoderJobsW = 2;
+
+  // Tiles open for coding per channel, indexed by the frame context and the
+  // low tile-index bits, so that a frame's tiles and the next frame's share
+  // no entry
+  localparam int unsigned FrameTileEntries = 4;
+  localparam int unsigned FrameTileEntryW = 2;
+  localparam int unsigned TileEntries = NumContexts * FrameTileEntries;
+  localparam int unsigned TileEntryW = ContextW + FrameTileEntryW;
   // Tiles holding coefficient space per channel
   localparam int unsigned CoefFifoDepth = 4;
   localparam int unsigned CoefFifoPtrW = 2;
@@ -135,6 +143,15 @@ package fj_sched_pkg;
       default: weight_recip = 16'd32768;
     endcase
   endfunction
+
+  // Entry of a tile in its channel's part of the tile table, from the low
+  // tile-index bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [TileEntryW-1:0] tile_entry(input context_t context_id,
+                                                       input logic [TileIndexW-1:0] tile_index);
+    tile_entry = {context_id, tile_index[FrameTileEntryW-1:0]};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // a strictly earlier than b, modulo the counter width
   function automatic logic vtime_before(input vtime_t a, input vtime_t b);

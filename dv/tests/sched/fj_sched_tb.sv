@@ -135,7 +135,9 @@ module fj_sched_tb
     // coded-area space and job completion
     input  logic                                 alloc_req_valid,
     output logic                                 alloc_req_ready,
+    input  logic [      CoderW-1:0]              alloc_req_coder,
     input  logic [    ChannelW-1:0]              alloc_req_channel,
+    input  logic [    ContextW-1:0]              alloc_req_context,
     input  logic [  TileIndexW-1:0]              alloc_req_tile,
     input  logic [            31:0]              alloc_req_bytes,
     output logic                                 alloc_rsp_valid,
@@ -331,7 +333,9 @@ module fj_sched_tb
   // coded space and job completion
   assign alloc.req_valid = alloc_req_valid;
   assign alloc_req_ready = alloc.req_ready;
+  assign alloc.req_coder = alloc_req_coder;
   assign alloc.req_channel = alloc_req_channel;
+  assign alloc.req_context = alloc_req_context;
   assign alloc.req_tile = alloc_req_tile;
   assign alloc.req_bytes = alloc_req_bytes;
   assign alloc_rsp_valid = alloc.rsp_valid;

@@ -323,6 +323,7 @@ struct Frame {
   uint64_t coded_next = 0;       // offset of the next tile's part of it
   uint64_t coded_room_cycle = 0; // when the reservation's space was last given back
   uint64_t first_admit_cycle = 0;
+  bool admitted_over_coding = false;  // an older frame of the channel still had blocks to code
 };
 
 // A tile's coefficient space or a frame's coded space
@@ -380,14 +381,24 @@ struct Channel {
   uint64_t admitted_samples = 0;
 };
 
-struct Coder {
-  bool busy = false;
+// A coder holds up to two jobs. It is given the second only once the first
+// has asked for coded space, scans it while the first drains, and drains it
+// once the first is done.
+struct CoderJob {
   Block* block = nullptr;
   unsigned job = 0;
-  int stage = 0;  // 1 coding, 2 waiting for space, 3 writing, 4 reporting
+  int stage = 0;  // 0 queued, 1 coding, 5 coded behind a draining job, 2 waiting for space, 3 writing, 4 reporting
   uint64_t until = 0;
   uint32_t bytes = 0;
   bool error = false;
+  bool asked = false;  // its coded-space request was taken
+};
+
+constexpr size_t kCoderJobs = 2;
+
+struct Coder {
+  std::deque<CoderJob> jobs;
+  bool busy() const { return !jobs.empty(); }
 };
 
 struct Pending {
@@ -409,6 +420,7 @@ struct DispatchRecord {
   unsigned channel;
   unsigned work;
   bool first_job;
+  bool behind;  // sent to a coder that still held a job
 };
 
 struct AdmitRecord {
@@ -495,7 +507,7 @@ class Bench : public fj::Agent {
       if (!ch.coef.live.empty() || !ch.coded.live.empty()) return false;
     }
     for (const Coder& coder : coders_)
-      if (coder.busy) return false;
+      if (coder.busy()) return false;
     return out_queue_.empty() && out_compl_.empty() && fe_tile_ == nullptr;
   }
 
@@ -716,19 +728,27 @@ class Bench : public fj::Agent {
     top_.block_record_addr = block.record_addr;
   }
 
+  void start_coding(CoderJob& job) {
+    job.stage = 1;
+    job.until = cycle_ + knobs_.coder_base + job.block->work[job.job] / std::max(1u, knobs_.coder_div);
+  }
+
   void drive_coders() {
     uint32_t ready = 0;
     for (unsigned k = 0; k < kCoders; ++k) {
       Coder& coder = coders_[k];
-      // a busy coder keeps ready high, so a job sent to it is seen
-      if (coder.busy || maybe_ready()) ready |= 1u << k;
-      if (!coder.busy) continue;
-      if (coder.stage == 1 && cycle_ >= coder.until) {
-        coder.stage = 2;
-        alloc_queue_.push_back(k);
-      } else if (coder.stage == 3 && cycle_ >= coder.until) {
-        coder.stage = 4;
-        done_queue_.push_back(k);
+      // a coder holding two jobs keeps ready high, so a third job sent to it is seen
+      if (coder.jobs.size() >= kCoderJobs || maybe_ready()) ready |= 1u << k;
+      for (size_t i = 0; i < coder.jobs.size(); ++i) {
+        CoderJob& job = coder.jobs[i];
+        if (job.stage == 1 && cycle_ >= job.until) {
+          job.stage = i == 0 ? 2 : 5;
+          if (i == 0) alloc_queue_.push_back(k);
+          if (i + 1 < coder.jobs.size()) start_coding(coder.jobs[i + 1]);
+        } else if (job.stage == 3 && cycle_ >= job.until) {
+          job.stage = 4;
+          done_queue_.push_back(k);
+        }
       }
     }
     top_.job_ready = ready;
@@ -740,10 +760,12 @@ class Bench : public fj::Agent {
     }
     top_.alloc_req_valid = alloc_presenting_ >= 0;
     if (alloc_presenting_ >= 0) {
-      const Coder& coder = coders_[alloc_presenting_];
-      top_.alloc_req_channel = coder.block->channel;
-      top_.alloc_req_tile = coder.block->tile->shape.index;
-      top_.alloc_req_bytes = coder.bytes;
+      const CoderJob& job = coders_[alloc_presenting_].jobs.front();
+      top_.alloc_req_coder = alloc_presenting_;
+      top_.alloc_req_channel = job.block->channel;
+      top_.alloc_req_context = job.block->frame->context;
+      top_.alloc_req_tile = job.block->tile->shape.index;
+      top_.alloc_req_bytes = job.bytes;
     }
 
     // completions, one at a time
@@ -753,7 +775,7 @@ class Bench : public fj::Agent {
     }
     top_.done_valid = done_presenting_ >= 0;
     if (done_presenting_ >= 0) {
-      const Coder& coder = coders_[done_presenting_];
+      const CoderJob& coder = coders_[done_presenting_].jobs.front();
       const Block& block = *coder.block;
       const BlockShape& shape = block.tile->shape.blocks[block.index];
       top_.done_coder = done_presenting_;
@@ -1090,6 +1112,9 @@ class Bench : public fj::Agent {
       frame->coded_offset = tile->coded_offset;
       frame->coded_room_cycle = room;
       frame->first_admit_cycle = cycle_;
+      for (const Frame* older : ch.started)
+        if (older != frame && older->id < frame->id && older->blocks_done < older->blocks_total)
+          frame->admitted_over_coding = true;
     } else {
       // the next part of the frame's reservation
       const uint64_t want = uint64_t(ch.coded.base) + frame->coded_next;
@@ -1266,9 +1291,13 @@ class Bench : public fj::Agent {
       const unsigned b = get_bits(top_.job_block, 16 * k, 16);
       const unsigned j = get_bits(top_.job_index, 5 * k, 5);
       ++jobs_;
-      if (!check_.check(!coder.busy, "job (channel %u tile %u block %u job %u) sent to coder %u, which is busy", c, t,
-                        b, j, k))
+      if (!check_.check(coder.jobs.size() < kCoderJobs,
+                        "job (channel %u tile %u block %u job %u) sent to coder %u, which holds two jobs", c, t, b, j,
+                        k))
         continue;
+      check_.check(coder.jobs.empty() || coder.jobs.front().asked,
+                   "job (channel %u tile %u block %u job %u) sent to coder %u, whose job has not asked for space", c, t,
+                   b, j, k);
       Tile* tile = find_tile(c, ctx, t);
       Block* block = (tile && b < tile->blocks.size()) ? tile->blocks[b].get() : nullptr;
       if (!check_.check(block && block->ready, "job for channel %u context %u tile %u block %u, which is not ready", c,
@@ -1314,16 +1343,18 @@ class Bench : public fj::Agent {
 
       ++block->dispatched;
       block->in_coder = true;
-      coder.busy = true;
-      coder.block = block;
-      coder.job = j;
-      coder.stage = 1;
-      coder.until = cycle_ + knobs_.coder_base + block->work[j] / std::max(1u, knobs_.coder_div);
+      CoderJob taken;
+      taken.block = block;
+      taken.job = j;
       const uint64_t share = block->frame->spec.cfg.coded_budget() / block->job_count;
-      coder.bytes = block->plane_count[j] == 0 ? 0 : static_cast<uint32_t>(rng_.range(1, share > 16 ? share - 16 : 1));
-      coder.error = block->frame->plan_error && !block->frame->poison_expected && rng_.chance(0.5);
-      if (coder.error) block->frame->poison_expected = true;
-      dispatches_.push_back(DispatchRecord{cycle_, c, block->work[j], j == 0});
+      taken.bytes = block->plane_count[j] == 0 ? 0 : static_cast<uint32_t>(rng_.range(1, share > 16 ? share - 16 : 1));
+      taken.error = block->frame->plan_error && !block->frame->poison_expected && rng_.chance(0.5);
+      if (taken.error) block->frame->poison_expected = true;
+      // the scan is free unless the job ahead is still being scanned
+      const bool behind = !coder.jobs.empty();
+      if (coder.jobs.empty() || coder.jobs.back().stage != 1) start_coding(taken);
+      coder.jobs.push_back(taken);
+      dispatches_.push_back(DispatchRecord{cycle_, c, block->work[j], j == 0, behind});
       dispatched_now_[c] = true;
       ++dispatched_count_now_;
     }
@@ -1331,13 +1362,14 @@ class Bench : public fj::Agent {
 
   void commit_alloc() {
     if (top_.alloc_req_valid && top_.alloc_req_ready) {
+      coders_[alloc_presenting_].jobs.front().asked = true;
       alloc_outstanding_ = alloc_presenting_;
       alloc_presenting_ = -1;
       alloc_since_ = cycle_;
     }
     if (top_.alloc_rsp_valid) {
       if (!check_.check(alloc_outstanding_ >= 0, "alloc response with no request outstanding")) return;
-      Coder& coder = coders_[alloc_outstanding_];
+      CoderJob& coder = coders_[alloc_outstanding_].jobs.front();
       Block& block = *coder.block;
       Tile& tile = *block.tile;
       const uint32_t address = top_.alloc_rsp_addr;
@@ -1365,10 +1397,15 @@ class Bench : public fj::Agent {
     if (!(top_.done_valid && top_.done_ready)) return;
     Coder& coder = coders_[done_presenting_];
     done_presenting_ = -1;
-    Block* block = coder.block;
+    Block* block = coder.jobs.front().block;
     block->in_coder = false;
     ++block->done;
-    coder = Coder();
+    coder.jobs.pop_front();
+    // the next job drains once its scan has ended
+    if (!coder.jobs.empty() && coder.jobs.front().stage == 5) {
+      coder.jobs.front().stage = 2;
+      alloc_queue_.push_back(static_cast<unsigned>(&coder - coders_.data()));
+    }
     if (block->done < block->job_count) return;
     Channel& ch = channels_[block->channel];
     if (trace_)
@@ -1970,6 +2007,37 @@ void test_coded_release(Context& t, unsigned eighths_beyond) {
               frames - 1);
 }
 
+// Single-tile frames on slow coders: a frame's tile is admitted while the channel's previous frame
+// still has blocks to code, because the two frames hold different coded-area entries
+void test_frame_overlap(Context& t) {
+  full_reset(t);
+  std::printf("phase: next single-tile frame admitted while the previous one codes\n");
+  Knobs& knobs = t.bench.knobs();
+  knobs = Knobs();
+  knobs.coder_div = 1;
+  knobs.coder_base = 3000;
+  const FrameConfig cfg = small_frame(128, 128, 128, 128);  // one tile of four blocks
+  const unsigned c = 5;
+  const unsigned frames = 4;
+  t.seq.setup_channel(c, rings_for(c, 0x100000, 0x400000), 0x20000000u + c * 0x10000u);
+  for (unsigned f = 0; f < frames; ++f) t.seq.queue(c, cfg, t.rng);
+  t.seq.enable(c, true);
+  drain(t, 600000, "single-tile frames on slow coders complete");
+
+  unsigned overlapped = 0;
+  unsigned later = 0;
+  for (const auto& frame : t.bench.frames()) {
+    if (frame->channel != c || !frame->plan.valid || frame->tiles.empty() || !frame->tiles[0]->admitted) continue;
+    if (frame->id == t.bench.frames().front()->id) continue;
+    ++later;
+    if (frame->admitted_over_coding) ++overlapped;
+  }
+  std::printf("overlap: %u of %u later frames admitted while an older frame was coding\n", overlapped, later);
+  t.sim.check(later == frames - 1, "%u later frames admitted, expected %u", later, frames - 1);
+  t.sim.check(overlapped == later, "only %u of %u later single-tile frames were admitted while an older frame coded",
+              overlapped, later);
+}
+
 // Reset with every agent busy, then correct operation from the first cycle after it
 void test_reset(Context& t) {
   random_phase(t, 6, false, 1500 + t.rng.below(20000));
@@ -2123,6 +2191,12 @@ void fair_dispatch(Context& t, const std::vector<unsigned>& channels, const std:
                   8000000, "dispatch windows");
 
   const auto& log = t.bench.dispatches();
+  // with the coders the bottleneck, a coder takes its next job while it still holds one
+  size_t behind = 0;
+  for (const DispatchRecord& record : log) behind += record.behind;
+  std::printf("FAIRNESS dispatch: %zu of %zu jobs went to a coder that still held a job\n", behind, log.size());
+  t.sim.check(behind > 0, "no job was sent to a coder holding one, so the coders' second job is never used");
+
   std::vector<size_t> starts;
   for (size_t i = 0; i < log.size(); ++i)
     if (log[i].first_job) starts.push_back(i);
@@ -2414,6 +2488,7 @@ int main(int argc, char** argv) {
     test_exact_coded_ring(t);
     test_coded_release(t, 0);
     test_coded_release(t, 4);
+    test_frame_overlap(t);
     test_reset(t);
     random_phase(t, 10, false, 0);
   }

@@ -186,8 +186,9 @@ module fj_sched_admit_formal
         if ($past(offer_valid[c] && !offer_take[c])) begin
           assume (offer_valid[c]);
           assume (offer[c].first_tile == $past(offer[c].first_tile));
-          assume (offer[c].tile_index[TileEntryW-1:0] == $past(
-              offer[c].tile_index[TileEntryW-1:0]
+          assume (offer[c].context_id == $past(offer[c].context_id));
+          assume (offer[c].tile_index[FrameTileEntryW-1:0] == $past(
+              offer[c].tile_index[FrameTileEntryW-1:0]
           ));
           assume (offer[c].coef_need == $past(offer[c].coef_need));
           assume (offer[c].coded_need == $past(offer[c].coded_need));

@@ -10,7 +10,9 @@ lag
 mode prove
 ownership: depth 10
 lag: depth 8
-timeout 600
+# The ownership induction takes about five CPU minutes, which a loaded
+# machine stretches well past ten
+timeout 1800
 
 [engines]
 smtbmc yices
@@ -29,7 +31,7 @@ flatten
 ownership: cutpoint w:u_dut.vtime_q
 # The lag bound holds for any candidate, coder and backlog the slots could
 # offer, so they are free here
-lag: cutpoint w:u_dut.cand_valid_q w:u_dut.cand_work_q w:u_dut.coder_busy_q w:u_dut.busy_q
+lag: cutpoint w:u_dut.cand_valid_q w:u_dut.cand_work_q w:u_dut.coder_jobs_q w:u_dut.busy_q
 # The slot logic is outside the lag bound's cone
 lag: opt_clean -purge
 

@@ -30,6 +30,8 @@ module fj_sched_dispatch_formal
     input logic                                       block_valid,
     input block_ready_t                               block_data,
     input logic         [  NumCoders-1:0]             job_ready,
+    input logic                                       drain_valid,
+    input logic         [     CoderW-1:0]             drain_coder,
     input logic                                       done_valid,
     input logic         [     CoderW-1:0]             done_coder,
     input logic                                       done_error
@@ -52,11 +54,12 @@ module fj_sched_dispatch_formal
   logic close_valid;
   block_done_t close_block;
 
-  // Shadow state from the ports alone
+  // Shadow state from the ports alone. A coder holds up to two jobs and
+  // reports them done in the order it took them, oldest in entry 0.
   slot_state_e [NumSlots-1:0] shadow_q;
   channel_t [NumSlots-1:0] owner_q;
-  logic [NumCoders-1:0] holds_q;
-  job_t [NumCoders-1:0] held_job_q;
+  logic [NumCoders-1:0][CoderJobsW-1:0] holds_q;
+  job_t [NumCoders-1:0][CoderJobs-1:0] held_job_q;
   logic [NumSlots-1:0] jobs_left_q;
 
   fj_sched_dispatch u_dut (
@@ -75,10 +78,12 @@ module fj_sched_dispatch_formal
       .job_valid   (job_valid),
       .job_ready   (job_ready),
       .job_data    (job_data),
+      .drain_valid (drain_valid),
+      .drain_coder (drain_coder),
       .done_valid  (done_valid),
       .done_ready  (done_ready),
       .done_coder  (done_coder),
-      .done_job    (held_job_q[done_coder]),
+      .done_job    (held_job_q[done_coder][0]),
       .done_error  (done_error),
       .close_valid (close_valid),
       .close_block (close_block)
@@ -100,8 +105,10 @@ module fj_sched_dispatch_formal
       assume (block_data.job_count >= JobW'(1) && block_data.job_count <= JobW'(MaxJobs));
     end
 
-    // a coder reports done only for the job it holds
-    if (done_valid && ProveOwnership) assume (holds_q[done_coder]);
+    // a coder reports done only for the oldest job it holds, and asks for
+    // coded space only while it holds a job
+    if (done_valid && ProveOwnership) assume (holds_q[done_coder] != '0);
+    if (drain_valid && ProveOwnership) assume (holds_q[drain_coder] != '0);
 
     // caps within the common pool, and a nonzero reciprocal of the weight
     for (int c = 0; c < NumChannels; c++) begin
@@ -149,17 +156,21 @@ module fj_sched_dispatch_formal
         jobs_left_q[block_data.slot] <= block_data.job_count == JobW'(2);
       end
       for (int k = 0; k < NumCoders; k++) begin
-        if (job_valid[k] && job_ready[k]) begin
-          holds_q[k] <= 1'b1;
-          held_job_q[k] <= job_data[k];
+        logic taken;
+        logic finished;
+        taken = job_valid[k] && job_ready[k];
+        finished = done_valid && done_ready && done_coder == CoderW'(k);
+        if (finished) held_job_q[k][0] <= held_job_q[k][1];
+        if (taken) begin
+          held_job_q[k][CoderJobsW'(holds_q[k]-CoderJobsW'(finished))] <= job_data[k];
           shadow_q[job_data[k].slot] <= SLOT_CODING;
         end
+        holds_q[k] <= holds_q[k] + CoderJobsW'(taken) - CoderJobsW'(finished);
       end
       if (done_valid && done_ready) begin
-        holds_q[done_coder] <= 1'b0;
-        shadow_q[held_job_q[done_coder].slot] <=
-            held_job_q[done_coder].last_job ? SLOT_FREE : SLOT_READY;
-        jobs_left_q[held_job_q[done_coder].slot] <= 1'b0;
+        shadow_q[held_job_q[done_coder][0].slot] <=
+            held_job_q[done_coder][0].last_job ? SLOT_FREE : SLOT_READY;
+        jobs_left_q[held_job_q[done_coder][0].slot] <= 1'b0;
       end
     end
   end
@@ -169,6 +180,19 @@ module fj_sched_dispatch_formal
 
   logic checking;
   assign checking = rst_n && !first_q;
+
+  // Every job a coder is offered or holds, with its slot
+  logic [NumCoders*(CoderJobs+1)-1:0] coder_use;
+  logic [NumCoders*(CoderJobs+1)-1:0][SlotW-1:0] coder_use_slot;
+
+  for (genvar k = 0; k < NumCoders; k++) begin : g_use
+    assign coder_use[k*(CoderJobs+1)] = job_valid[k];
+    assign coder_use_slot[k*(CoderJobs+1)] = job_data[k].slot;
+    for (genvar e = 0; e < CoderJobs; e++) begin : g_held
+      assign coder_use[k*(CoderJobs+1)+e+1] = holds_q[k] > CoderJobsW'(e);
+      assign coder_use_slot[k*(CoderJobs+1)+e+1] = held_job_q[k][e].slot;
+    end
+  end
 
   always_comb begin
     if (checking) begin
@@ -182,25 +206,23 @@ module fj_sched_dispatch_formal
       end
 
       // a job comes from a ready slot of its owner, its last job when the
-      // block has no more, to a coder that holds none
+      // block has no more, to a coder that holds at most one other
       for (int k = 0; k < NumCoders; k++) begin
         if (job_valid[k]) begin
           `FJ_OWN(job_range, job_data[k].slot < SlotW'(NumSlots));
           `FJ_OWN(job_ready, shadow_q[job_data[k].slot] == SLOT_READY);
           `FJ_OWN(job_owner, job_data[k].channel == owner_q[job_data[k].slot]);
           `FJ_OWN(job_last, job_data[k].last_job == !jobs_left_q[job_data[k].slot]);
-          `FJ_OWN(job_coder_idle, !holds_q[k]);
+          `FJ_OWN(job_coder_room, holds_q[k] < CoderJobsW'(CoderJobs));
         end
+        `FJ_OWN(coder_jobs, holds_q[k] <= CoderJobsW'(CoderJobs));
       end
 
-      // no slot is offered to or held by two coders
-      for (int j = 0; j < NumCoders; j++) begin
-        for (int k = j + 1; k < NumCoders; k++) begin
-          if ((job_valid[j] || holds_q[j]) && (job_valid[k] || holds_q[k])) begin
-            `FJ_OWN(two_coders,
-                    (job_valid[j] ? job_data[j].slot : held_job_q[j].slot) !=
-                    (job_valid[k] ? job_data[k].slot : held_job_q[k].slot));
-          end
+      // no slot is offered to or held by two coders, or twice by one
+      for (int i = 0; i < NumCoders * (CoderJobs + 1); i++) begin
+        for (int j = i + 1; j < NumCoders * (CoderJobs + 1); j++) begin
+          if (coder_use[i] && coder_use[j])
+            `FJ_OWN(two_coders, coder_use_slot[i] != coder_use_slot[j]);
         end
       end
     end
@@ -273,13 +295,17 @@ module fj_sched_dispatch_formal
     end
   end
 
-  // A coder is busy from its job's issue to its done being applied
+  // A coder counts a job from its issue to its done being applied, and
+  // never more than the two it can hold. The sum is one bit wider than the
+  // count, so that it cannot wrap.
   always_comb begin
     if (checking) begin
       for (int k = 0; k < NumCoders; k++) begin
-        `FJ_OWN(coder_busy,
-                u_dut.coder_busy_q[k] == (holds_q[k] || job_valid[k] ||
-                                          (done_pending && u_dut.done1_coder_q == CoderW'(k))));
+        `FJ_OWN(coder_count,
+                (CoderJobsW + 1)'(u_dut.coder_jobs_q[k]) == (CoderJobsW + 1)'(holds_q[k]) +
+                (CoderJobsW + 1)'(job_valid[k]) +
+                (CoderJobsW + 1)'(done_pending && u_dut.done1_coder_q == CoderW'(k)) &&
+                u_dut.coder_jobs_q[k] <= CoderJobsW'(CoderJobs));
       end
     end
   end
@@ -358,12 +384,14 @@ module fj_sched_dispatch_formal
       end
       // a coder's job is a coding slot of its owner
       for (int k = 0; k < NumCoders; k++) begin
-        if (holds_q[k]) begin
-          `FJ_OWN(held_slot,
-                  held_job_q[k].slot < SlotW'(NumSlots) &&
-                  shadow_q[held_job_q[k].slot] == SLOT_CODING &&
-                  held_job_q[k].channel == owner_q[held_job_q[k].slot] &&
-                  held_job_q[k].last_job == !jobs_left_q[held_job_q[k].slot]);
+        for (int e = 0; e < CoderJobs; e++) begin
+          if (holds_q[k] > CoderJobsW'(e)) begin
+            `FJ_OWN(held_slot,
+                    held_job_q[k][e].slot < SlotW'(NumSlots) &&
+                    shadow_q[held_job_q[k][e].slot] == SLOT_CODING &&
+                    held_job_q[k][e].channel == owner_q[held_job_q[k][e].slot] &&
+                    held_job_q[k][e].last_job == !jobs_left_q[held_job_q[k][e].slot]);
+          end
         end
       end
       if (done_pending) begin
@@ -377,7 +405,8 @@ module fj_sched_dispatch_formal
                 u_dut.issue_slot_q < SlotW'(NumSlots) &&
                 u_dut.state_q[u_dut.issue_slot_q] == SLOT_READY &&
                 u_dut.owner_q[u_dut.issue_slot_q] == u_dut.issue_channel_q &&
-                !u_dut.coder_busy_q[u_dut.issue_coder_q]);
+                u_dut.coder_jobs_q[u_dut.issue_coder_q] < CoderJobsW'(CoderJobs) &&
+                !job_valid[u_dut.issue_coder_q]);
       end
     end
   end
@@ -414,7 +443,7 @@ module fj_sched_dispatch_formal
       freed_q   <= '0;
     end else begin
       granted_q <= granted_q + 4'(grant_valid && grant_ready);
-      freed_q   <= freed_q + 4'(done_valid && done_ready && held_job_q[done_coder].last_job);
+      freed_q   <= freed_q + 4'(done_valid && done_ready && held_job_q[done_coder][0].last_job);
     end
   end
 

@@ -23,7 +23,10 @@ module fj_sched_dispatch_chk
     input channel_t                                         issue_channel_q,
     input logic         [      SlotW-1:0]                   issue_slot_q,
     input logic         [     CoderW-1:0]                   issue_coder_q,
-    input logic         [  NumCoders-1:0]                   coder_busy_q,
+    input logic         [  NumCoders-1:0][  CoderJobsW-1:0] coder_jobs_q,
+    input logic         [  NumCoders-1:0]                   coder_drains_q,
+    input logic                                             drain_valid,
+    input logic         [     CoderW-1:0]                   drain_coder,
     input logic         [  NumCoders-1:0]                   job_valid,
     input logic         [  NumCoders-1:0]                   job_ready,
     input job_t         [  NumCoders-1:0]                   job_data,
@@ -31,6 +34,7 @@ module fj_sched_dispatch_chk
     input logic         [     CoderW-1:0]                   done_coder,
     input job_t                                             done_job,
     input logic                                             done1_q,
+    input logic         [     CoderW-1:0]                   done1_coder_q,
     input job_t                                             done1_job_q,
     input logic         [NumChannels-1:0]                   contender,
     input logic         [NumChannels-1:0]                   eligible,
@@ -42,8 +46,10 @@ module fj_sched_dispatch_chk
 );
 
   logic [NumSlots-1:0] slot_held;
-  logic [NumSlots-1:0][NumCoders-1:0] slot_coders;
-  logic [NumCoders-1:0][SlotW-1:0] coder_slot_q;
+  logic [NumSlots-1:0][NumCoders*CoderJobs-1:0] slot_coders;
+  // Jobs of each coder, from issue to the done report, as slot numbers
+  logic [NumCoders-1:0][CoderJobs-1:0] coder_held_q;
+  logic [NumCoders-1:0][CoderJobs-1:0][SlotW-1:0] coder_slot_q;
   int unsigned held_count;
   int unsigned granted_q;
   int unsigned freed_q;
@@ -51,10 +57,13 @@ module fj_sched_dispatch_chk
   for (genvar s = 0; s < NumSlots; s++) begin : g_slot
     assign slot_held[s] = state_q[s] != SLOT_FREE;
     for (genvar k = 0; k < NumCoders; k++) begin : g_coder
-      assign slot_coders[s][k] = coder_busy_q[k] && coder_slot_q[k] == SlotW'(s);
+      for (genvar e = 0; e < CoderJobs; e++) begin : g_entry
+        assign slot_coders[s][k*CoderJobs+e] = coder_held_q[k][e] && coder_slot_q[k][e] == SlotW'(s);
+      end
     end
 
-    // A coding slot belongs to exactly one coder, and no other slot does
+    // A coding slot belongs to exactly one job of one coder, and no other
+    // slot does
     a_coding_one_coder :
     assert property (@(posedge clk) disable iff (!rst_n) (state_q[s] == SLOT_CODING) == $onehot(
         slot_coders[s]
@@ -70,10 +79,44 @@ module fj_sched_dispatch_chk
     end
   end
 
+  // An issued job takes the first free entry of its coder, and a done frees
+  // the entry that holds its slot
   always_ff @(posedge clk) begin
-    for (int k = 0; k < NumCoders; k++) begin
-      if (issue_q && issue_coder_q == CoderW'(k)) coder_slot_q[k] <= issue_slot_q;
+    if (!rst_n) begin
+      coder_held_q <= '0;
+    end else begin
+      for (int k = 0; k < NumCoders; k++) begin
+        logic [CoderJobs-1:0] held;
+        logic placed;
+        held = coder_held_q[k];
+        if (done1_q && done1_coder_q == CoderW'(k)) begin
+          for (int e = 0; e < CoderJobs; e++) begin
+            if (coder_held_q[k][e] && coder_slot_q[k][e] == done1_job_q.slot) held[e] = 1'b0;
+          end
+        end
+        placed = 1'b0;
+        if (issue_q && issue_coder_q == CoderW'(k)) begin
+          for (int e = 0; e < CoderJobs; e++) begin
+            if (!held[e] && !placed) begin
+              held[e] = 1'b1;
+              placed  = 1'b1;
+              coder_slot_q[k][e] <= issue_slot_q;
+            end
+          end
+        end
+        coder_held_q[k] <= held;
+      end
     end
+  end
+
+  // The count of each coder matches its entries, and never passes the two
+  // jobs a coder can hold
+  for (genvar k = 0; k < NumCoders; k++) begin : g_coder_count
+    a_coder_jobs :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(coder_jobs_q[k]) == $countones(
+        coder_held_q[k]
+    ) && coder_jobs_q[k] <= CoderJobsW'(CoderJobs))
+    else $error("%m: coder %0d counts %0d jobs, holds %b", k, coder_jobs_q[k], coder_held_q[k]);
   end
 
   // Nothing lost or duplicated: slots held match grants less frees
@@ -121,15 +164,40 @@ module fj_sched_dispatch_chk
         block_data.channel
     );
 
+  // A job is issued to a coder whose job register is empty, and which holds
+  // no job or one that has asked for coded space
   a_issue_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-      issue_q |-> state_q[issue_slot_q] == SLOT_READY && !coder_busy_q[issue_coder_q])
-  else $error("%m: job of slot %0d issued from state %0d", issue_slot_q, state_q[issue_slot_q]);
+      issue_q |-> state_q[issue_slot_q] == SLOT_READY &&
+      coder_jobs_q[issue_coder_q] < CoderJobsW'(CoderJobs) && !job_valid[issue_coder_q] &&
+      (coder_jobs_q[issue_coder_q] == '0 || coder_drains_q[issue_coder_q]))
+  else
+    $error(
+        "%m: job of slot %0d issued from state %0d to coder %0d holding %0d jobs",
+        issue_slot_q,
+        state_q[issue_slot_q],
+        issue_coder_q,
+        coder_jobs_q[issue_coder_q]
+    );
+
+  // Only a coder that holds a job asks for coded space
+  a_drain_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drain_valid |-> coder_held_q[drain_coder] != '0)
+  else $error("%m: coded-space request from coder %0d, which holds no job", drain_coder);
+
+  // A done names a job that its coder has taken and still holds
+  logic [NumCoders-1:0][CoderJobs-1:0] done_match;
+  for (genvar k = 0; k < NumCoders; k++) begin : g_done_match
+    for (genvar e = 0; e < CoderJobs; e++) begin : g_entry
+      assign done_match[k][e] = coder_held_q[k][e] && coder_slot_q[k][e] == done_job.slot;
+    end
+  end
 
   a_done_coding :
   assert property (@(posedge clk) disable iff (!rst_n)
-      done_valid |-> coder_busy_q[done_coder] && !job_valid[done_coder] &&
-      state_q[done_job.slot] == SLOT_CODING && coder_slot_q[done_coder] == done_job.slot)
+      done_valid |-> done_match[done_coder] != '0 && state_q[done_job.slot] == SLOT_CODING &&
+      !(job_valid[done_coder] && job_data[done_coder].slot == done_job.slot))
   else
     $error("%m: done from coder %0d for slot %0d that it does not code", done_coder, done_job.slot);
 
