@@ -1,4 +1,5 @@
-# Firth-J2K build and checks. Run from the repository root; CI runs `make lint test elab mutants`.
+# Firth-J2K build and checks. Run from the repository root; CI runs `make lint`, `make test`
+# and `make coverage-report` with COVERAGE=1, `make elab`, `make formal` and `make mutants`.
 
 SHELL := /bin/bash
 .SHELLFLAGS := -o pipefail -c
@@ -27,6 +28,8 @@ versions:
 	@$(SLANG) --version
 	@ffmpeg -version | sed -n 1p
 	@$(PYTHON) -c 'import sys, numpy; print("python", sys.version.split()[0], "numpy", numpy.__version__)'
+	@$(SBY) --version
+	@yosys -V
 
 # Lint
 #
@@ -149,7 +152,16 @@ VERILATOR_OUTPUT_SPLIT ?= 20000
 VERILATOR_OUTPUT_SPLIT_CFUNCS ?= 1000
 VERILATOR_OPT_FAST ?= -O1
 VERILATOR_OPT_SLOW ?= -O0
-VERILATOR_MODEL_FLAGS = --cc $(X_RANDOM) $(if $(filter 1,$(COVERAGE)),--coverage) --assert \
+# Coverage builds count lines, branches and cover properties. Toggle coverage is left out,
+# because it adds a counter to every bit of every signal.
+COVERAGE_FLAGS := --coverage-line --coverage-user
+# Every coverage build gets a module whose final block writes the counts to +coverage_file,
+# so that each test's data is written whether or not its C++ uses sim.h
+COVERAGE_DUMP := dv/harness/fj_coverage_dump.sv
+COVERAGE_DUMP_CPP := dv/harness/coverage_dump.cpp
+# Cover points of the test plan, bound into the coverage build of their top
+COVER_POINTS_fj_top := dv/coverage/fj_top_cover.sv
+VERILATOR_MODEL_FLAGS = --cc $(X_RANDOM) $(if $(filter 1,$(COVERAGE)),$(COVERAGE_FLAGS)) --assert \
   -Wno-fatal -Wno-lint -Wno-style --output-split $(VERILATOR_OUTPUT_SPLIT) \
   --output-split-cfuncs $(VERILATOR_OUTPUT_SPLIT_CFUNCS) --output-groups 0 \
   -CFLAGS "$(HARNESS_CFLAGS)"
@@ -192,7 +204,7 @@ model_dir = $(MODEL_BUILD)/$(call model_key,$(1))
 # and the decoder) must not include either, and is compiled once, position independent, for
 # every Verilator, four-state and model build.
 OWN_CPP_DIRS := dv/tests/% dv/harness/%
-own_cpp = $(filter $(OWN_CPP_DIRS),$($(1)_CPP))
+own_cpp = $(filter $(OWN_CPP_DIRS),$($(1)_CPP) $(if $(filter 1,$(COVERAGE)),$(COVERAGE_DUMP_CPP)))
 shared_objects = $(patsubst %.cpp,$(HARNESS_BUILD)/shared/%.o,$(filter-out $(OWN_CPP_DIRS),$($(1)_CPP)))
 harness_objects = $(patsubst %.cpp,$(HARNESS_BUILD)/$(call model_key,$(1))/%.o,$(call own_cpp,$(1))) \
   $(call shared_objects,$(1))
@@ -255,7 +267,9 @@ endef
 define model_rule
 $(MODEL_BUILD)/$(2)/model.status: FORCE
 	@mkdir -p $$(@D); rm -f $$(@D)/verilate.ok; date +%s > $$(@D)/start.time
-	@TIMEFORMAT='%R %U %S'; { time $(VERILATOR) $(VERILATOR_MODEL_FLAGS) --top-module $($(1)_TOP) -f $($(1)_F) -Mdir $$(@D) \
+	@$(if $(filter 1,$(COVERAGE)),printf 'bind %s fj_coverage_dump u_coverage_dump ();\n' $($(1)_TOP) > $$(@D)/coverage_bind.sv)
+	@TIMEFORMAT='%R %U %S'; { time $(VERILATOR) $(VERILATOR_MODEL_FLAGS) --top-module $($(1)_TOP) -f $($(1)_F) \
+	  $(if $(filter 1,$(COVERAGE)),$(COVER_POINTS_$($(1)_TOP)) $(COVERAGE_DUMP) $$(@D)/coverage_bind.sv) -Mdir $$(@D) \
 	  > $$(@D)/verilate.log 2>&1; } 2> $$(@D)/verilate.time && touch $$(@D)/verilate.ok || true
 	@$(if $(DRY_RUN),echo "$$(MAKE) -C $$(@D) -f V$($(1)_TOP).mk",rm -f $$(@D)/library.ok; \
 	  if [ -f $$(@D)/verilate.ok ]; then TIMEFORMAT='%R %U %S'; { time \
@@ -302,7 +316,7 @@ endef
 
 define run_rule
 $(call test_dir,$(1),$(2))/seed$(3).result: $(call test_dir,$(call build_of,$(1)),$($(2)_from))/build.status FORCE
-	@dir=$$(@D); log=$$$$dir/seed$(3).log; mkdir -p $$$$dir; rm -f $$@; \
+	@dir=$$(@D); log=$$$$dir/seed$(3).log; mkdir -p $$$$dir; rm -f $$@ $$$$dir/coverage_seed$(3).dat; \
 	if [ "$$$$(cat $$<)" != ok ]; then \
 	  echo "FAIL $(1) $(2) seed=$(3) build: see $$(<D)/build.log" > $$@; exit 0; fi; \
 	TIMEFORMAT='%R %U %S'; { time timeout -k 10 $(RUN_TIMEOUT) $$(<D)/sim +test=$(1) +seed=$(3) \
@@ -379,6 +393,36 @@ test-report: $(SCHEDULED_RESULTS)
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed = 0 ]
 
+# Coverage
+#
+# make coverage runs make test with COVERAGE=1 and then coverage-report, which merges the
+# line, branch and cover-point counts of every Verilator run. CI runs the two halves as its
+# test and coverage steps, so the tests run once. The test plan's cover points are bound into
+# the coverage build of a top from COVER_POINTS_<top>. COVERAGE_EXCLUSIONS lists what is left
+# out, each entry with its reason.
+
+COVERAGE_EXCLUSIONS ?= dv/coverage/exclusions.txt
+COVERAGE_MIN ?= 90
+COVERAGE_DIR := $(BUILD)/coverage
+
+.PHONY: coverage coverage-report cover-points
+coverage:
+	@$(MAKE) --no-print-directory -f $(THIS_MAKEFILE) COVERAGE=1 test; status=$$?; \
+	$(MAKE) --no-print-directory -f $(THIS_MAKEFILE) COVERAGE=1 coverage-report || status=1; \
+	$(MAKE) --no-print-directory -f $(THIS_MAKEFILE) COVERAGE=1 cover-points && exit $$status
+
+# coverage-report decides on the line and branch shares and cover-points on the plan's
+# cover points, so that each is its own check
+COVERAGE_REPORT = $(PYTHON) dv/harness/coverage_report.py --out $(COVERAGE_DIR) --minimum $(COVERAGE_MIN) \
+	  --exclusions $(COVERAGE_EXCLUSIONS) --cover-points $(sort $(foreach name,$(filter COVER_POINTS_%,$(.VARIABLES)),$($(name)))) \
+	  --results $(TEST_RESULTS)
+
+coverage-report:
+	@$(COVERAGE_REPORT) --check lines
+
+cover-points:
+	@$(COVERAGE_REPORT) --check points
+
 # Synthesis of the whole design (outside CI): netlist and log in build/synth, and the
 # cell count and estimated slack at the stated clock on the last lines
 
@@ -394,7 +438,7 @@ synth:
 	@$(SYNTH_SUMMARY)
 	@$(SYNTH_SUMMARY) | grep -q 'is met' || { echo "synth: the clock is not met"; exit 1; }
 
-# Formal proofs at small sizes (outside CI): every .sby under rtl/*/formal runs
+# Formal proofs at small sizes: every .sby under rtl/*/formal runs
 # in build/formal, and the target fails unless every task of every file passes.
 # A timeout or an undecided proof is a failure.
 
@@ -424,7 +468,9 @@ formal:
 	done; \
 	[ $$failed = 0 ]
 
-# Mutants: one-line faults on copies of rtl/ against their catching tests, JOBS at once
+# Mutants: one-line faults on copies of rtl/ against their catching tests, JOBS at once. With
+# COVERAGE=1 they reuse the coverage build of make test.
 
 mutants:
-	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --scratch $(BUILD)/mutants --build $(BUILD)
+	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --scratch $(BUILD)/mutants --build $(BUILD) \
+	  $(if $(filter 1,$(COVERAGE)),--coverage)

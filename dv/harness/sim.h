@@ -302,11 +302,6 @@ class Sim {
     top_->final();
     for (const Agent* agent : agents_) agent->report(stdout);
     std::fprintf(stdout, "cycles=%" PRIu64 "\n", cycle_);
-#if VM_COVERAGE
-    std::string coverage_file = "coverage.dat";
-    plusarg_text(context_.get(), "coverage_file", coverage_file);
-    context_->coveragep()->write(coverage_file.c_str());
-#endif
     const uint64_t errors = checker_.errors();
     if (errors == 0)
       std::fprintf(stdout, "PASS %s seed=%" PRIu64 "\n", test_.c_str(), seed_);

@@ -84,16 +84,21 @@ def mirror(folder):
 
 
 def locate(lines, row):
-    """Line number of the row's old text; it may have moved, but must be found exactly once."""
+    """Line number of the row's old text. The line may have moved. Where the text occurs more
+    than once, the occurrence nearest the drawn line is taken, and two at the same distance
+    place nothing."""
 
     def code(text):
         return text.split("//", 1)[0].strip()
 
     number = int(row["line"])
-    if 0 < number <= len(lines) and code(lines[number - 1]) == row["old"]:
-        return number
     matches = [i + 1 for i, text in enumerate(lines) if code(text) == row["old"]]
-    return matches[0] if len(matches) == 1 else None
+    if not matches:
+        return None
+    distances = sorted((abs(match - number), match) for match in matches)
+    if len(distances) > 1 and distances[0][0] == distances[1][0]:
+        return None
+    return distances[0][1]
 
 
 def apply(folder, row):
@@ -215,6 +220,7 @@ def main():
     parser.add_argument("--build", type=Path, default=ROOT / "build",
                         help="build folder of make test, whose models are reused (default: build)")
     parser.add_argument("--units", nargs="+", help="run the rows of these joined units only")
+    parser.add_argument("--ids", nargs="+", help="run these rows only")
     parser.add_argument("--coverage", action="store_true",
                         help="make test was run with COVERAGE=1; build the mutants the same way")
     parser.add_argument("--check", action="store_true",
@@ -263,7 +269,7 @@ def main():
         if unknown:
             sys.exit(f"mutants: units {sorted(unknown)} have not joined (dv/mutants/units.txt)")
         units = set(arguments.units)
-    rows = [row for row in table() if row["unit"] in units]
+    rows = [row for row in table() if row["unit"] in units and (not arguments.ids or row["id"] in arguments.ids)]
     if not rows:
         sys.exit(f"mutants: no rows for the joined units {sorted(units)}")
 
