@@ -34,11 +34,12 @@ module fj_rate
   localparam int unsigned BytesW = 40;
   localparam int unsigned DivideW = CostW + 2;
   localparam int unsigned DivideStepW = 6;
-  localparam int unsigned LowW = 20;
-  localparam int unsigned CostHighW = CostW - LowW;
-  localparam int unsigned BytesHighW = BytesW - LowW;
-  localparam int unsigned AllotHighW = AllotW - LowW;
-  localparam int unsigned DivideHighW = DivideW - LowW;
+  localparam int unsigned SumPartW = 12;
+  localparam int unsigned PartW = 11;
+  localparam int unsigned NumParts = 4;
+  localparam int unsigned SelectW = $clog2(NumParts);
+  localparam int unsigned PartIndexW = $clog2(NumParts + 1);
+  localparam int unsigned WideW = PartW * NumParts;
 
   typedef enum logic [3:0] {
     T_IDLE,
@@ -127,31 +128,42 @@ module fj_rate
   logic            [        LenSumW-1:0]                  info_length;
   logic                                                   frame_end;
 
-  // Frame totals, each summed as a low part with its carry and a high part
-  // that takes the carry a cycle later
-  logic            [          CostW-1:0]                  full_cost_q;
-  logic            [         BytesW-1:0]                  coded_length_q;
-  logic                                                   full_carry_q;
-  logic                                                   length_carry_q;
+  // Frame totals, summed in parts with registered carries
+  logic            [          CostW-1:0]                  full_cost;
+  logic            [         BytesW-1:0]                  coded_length;
   logic                                                   add_cost;
   logic                                                   add_length;
   logic                                                   overflow_q;
   logic                                                   error_q;
 
-  // Costs and decision
+  // Costs and decision. The per-frame sums run to WideW bits, one part a
+  // cycle, and only their low bits are read.
   logic            [         BytesW-1:0]                  main_bytes_q;
   logic            [         BytesW-1:0]                  packets_q;
   logic            [         BytesW-1:0]                  tile_bytes_q;
-  logic            [         BytesW-1:0]                  fixed_q;
-  logic signed     [         AllotW-1:0]                  margin_q;
-  logic signed     [         AllotW-1:0]                  allotment_q;
-  logic                                                   high_half_q;
-  logic            [                1:0]                  fixed_carry_q;
-  logic            [                1:0]                  margin_carry_q;
-  logic            [                3:0]                  allot_carry_q;
-  logic            [           LowW+1:0]                  fixed_low;
-  logic            [           LowW+1:0]                  margin_low;
-  logic            [           LowW+3:0]                  allot_low;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic            [          WideW-1:0]                  fixed_q;
+  logic            [          WideW-1:0]                  margin_q;
+  logic            [          WideW-1:0]                  allotment_q;
+  logic            [          WideW-1:0]                  kept_units_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed     [         AllotW-1:0]                  allotment;
+  logic            [     PartIndexW-1:0]                  part_q;
+  logic            [        SelectW-1:0]                  part_select;
+  logic                                                   part_last;
+  logic                                                   part_state;
+  logic            [          WideW-1:0]                  sum_a;
+  logic            [          WideW-1:0]                  sum_b;
+  logic            [          WideW-1:0]                  sum_c;
+  logic            [                1:0]                  sum_first_carry;
+  logic            [          PartW-1:0]                  sum_a_q;
+  logic            [          PartW-1:0]                  sum_b_q;
+  logic            [          PartW-1:0]                  sum_c_q;
+  logic            [                1:0]                  sum_first_carry_q;
+  logic                                                   sum_first_q;
+  logic                                                   sum_valid_q;
+  logic            [                1:0]                  sum_carry_q;
+  logic            [          PartW+1:0]                  part_sum;
   status_e                                                status_q;
   logic                                                   read_error_q;
   logic                                                   late_error;
@@ -204,7 +216,7 @@ module fj_rate
   logic                                                   poison_valid_q;
 
   // Division of the kept units by seven, rounded up
-  logic            [        DivideW-1:0]                  dividend_q;
+  logic            [          WideW-1:0]                  dividend_q;
   // The quotient's top bit and the remainder's top bit stay zero, because
   // the kept units fit CostW + 1 bits and the remainder is below seven
   /* verilator lint_off UNUSEDSIGNAL */
@@ -212,19 +224,15 @@ module fj_rate
   logic            [                3:0]                  remainder_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic            [    DivideStepW-1:0]                  divide_step_q;
-  logic            [           LowW-1:0]                  kept_low_q;
-  logic                                                   kept_borrow_q;
-  logic            [     AllotHighW-1:0]                  remaining_top_q;
-  logic            [     AllotHighW-1:0]                  kept_high_q;
-  logic            [                1:0]                  dividend_carry_q;
-  logic            [             LowW:0]                  kept_low;
-  logic            [           LowW+1:0]                  dividend_low;
   logic            [                3:0]                  remainder_shift;
 
   // Coded bytes of the frame
-  logic            [         BytesW-1:0]                  coded_total_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic            [          WideW-1:0]                  coded_total_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                                   coded_total_carry_q;
-  logic            [             LowW:0]                  coded_total_low;
+  logic            [            PartW:0]                  coded_total_part;
+  logic            [          WideW-1:0]                  coded_length_wide;
 
   // Feedback held until the frame's completion entry
   logic                                                   done_transfer;
@@ -268,11 +276,11 @@ module fj_rate
         T_SETUP: state_q <= frame_q.poisoned ? T_CHECK : T_READ1;
         T_READ1: if (frame_end) state_q <= T_PACKETS;
         T_PACKETS: state_q <= T_FIXED;
-        T_FIXED: if (high_half_q) state_q <= T_MARGIN;
-        T_MARGIN: if (high_half_q) state_q <= T_ALLOT;
-        T_ALLOT: if (high_half_q) state_q <= T_CHECK;
+        T_FIXED: if (part_last) state_q <= T_MARGIN;
+        T_MARGIN: if (part_last) state_q <= T_ALLOT;
+        T_ALLOT: if (part_last) state_q <= T_CHECK;
         T_CHECK: begin
-          if (frame_q.poisoned || error_q || allotment_q < 0 || !trimmed) state_q <= T_DECIDE;
+          if (frame_q.poisoned || error_q || allotment < 0 || !trimmed) state_q <= T_DECIDE;
           else state_q <= T_SEARCH;
         end
         T_SEARCH: if (cut_found) state_q <= T_DECIDE;
@@ -280,8 +288,8 @@ module fj_rate
           if (frame_decided.ready) state_q <= status_q == STATUS_OK ? T_READ2 : T_FEEDBACK;
         end
         T_READ2: if (frame_end) state_q <= T_KEPT;
-        T_KEPT: if (high_half_q) state_q <= T_DIVIDEND;
-        T_DIVIDEND: state_q <= T_DIVIDE;
+        T_KEPT: if (part_last) state_q <= T_DIVIDEND;
+        T_DIVIDEND: if (part_last) state_q <= T_DIVIDE;
         T_DIVIDE: if (divide_step_q == DivideStepW'(DivideW)) state_q <= T_FEEDBACK;
         T_FEEDBACK: if (formed_taken) state_q <= T_IDLE;
         default: state_q <= T_IDLE;
@@ -374,19 +382,29 @@ module fj_rate
 
   assign step_index = 3'(receive_q - ReadIndexW'(FirstStepRead));
 
-  // Subband weights, formed once the step words are in. The reversible path
-  // leaves every weight at zero.
+  // Subband weights, formed once the step words are in: the step's part in
+  // the setup cycle and the sum with the subband energy in the next. The
+  // walk's first block reaches the hulls many cycles later. The reversible
+  // path leaves every weight at zero.
+  logic setup_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) setup_q <= 1'b0;
+    else setup_q <= state_q == T_SETUP;
+  end
+
   for (genvar b = 0; b < NumSubbands; b++) begin : g_weight
     localparam logic [1:0] BandGain = b == 0 ? 2'd0 : (b % 3 == 0 ? 2'd2 : 2'd1);
 
+    logic signed [WeightW-1:0] step_part_q;
+
     always_ff @(posedge clk) begin
       if (state_q == T_SETUP) begin
-        if (filter == FILTER_53) begin
-          weights_q[b] <= '0;
-        end else begin
-          weights_q[b] <= subband_energy(levels, SubbandW'(b)) +
-              step_weight(BandGain, steps_q[StepKeepW*b+:StepKeepW]);
-        end
+        step_part_q <= step_weight(BandGain, steps_q[StepKeepW*b+:StepKeepW]);
+      end
+      if (setup_q) begin
+        if (filter == FILTER_53) weights_q[b] <= '0;
+        else weights_q[b] <= subband_energy(levels, SubbandW'(b)) + step_part_q;
       end
     end
   end
@@ -491,31 +509,37 @@ module fj_rate
   assign add_cost   = state_q == T_READ1 && group_valid && group_has;
   assign add_length = state_q == T_READ1 && group_valid && group_final;
 
+  fj_rate_sum #(
+      .WIDTH     (CostW),
+      .ADD_WIDTH (CostW),
+      .PART_WIDTH(SumPartW)
+  ) u_full_cost (
+      .clk      (clk),
+      .clear    (state_q == T_SETUP),
+      .add_valid(add_cost),
+      .add_value(group.cost),
+      .sum      (full_cost)
+  );
+
+  fj_rate_sum #(
+      .WIDTH     (BytesW),
+      .ADD_WIDTH (LenSumW),
+      .PART_WIDTH(SumPartW)
+  ) u_coded_length (
+      .clk      (clk),
+      .clear    (state_q == T_SETUP),
+      .add_valid(add_length),
+      .add_value(info_length),
+      .sum      (coded_length)
+  );
+
   always_ff @(posedge clk) begin
     if (state_q == T_SETUP) begin
-      full_cost_q    <= '0;
-      coded_length_q <= '0;
-      full_carry_q   <= 1'b0;
-      length_carry_q <= 1'b0;
-      overflow_q     <= 1'b0;
-      error_q        <= 1'b0;
-    end else begin
-      full_carry_q   <= 1'b0;
-      length_carry_q <= 1'b0;
-      if (add_cost) begin
-        {full_carry_q, full_cost_q[LowW-1:0]} <= (LowW + 1)'(full_cost_q[LowW-1:0]) +
-            (LowW + 1)'(group.cost[LowW-1:0]);
-      end
-      full_cost_q[CostW-1:LowW] <= full_cost_q[CostW-1:LowW] +
-          (add_cost ? group.cost[CostW-1:LowW] : '0) + CostHighW'(full_carry_q);
-      if (add_length) begin
-        {length_carry_q, coded_length_q[LowW-1:0]} <= (LowW + 1)'(coded_length_q[LowW-1:0]) +
-            (LowW + 1)'(info_length[LowW-1:0]);
-        overflow_q <= overflow_q || info.overflow;
-        error_q <= error_q || info.error;
-      end
-      coded_length_q[BytesW-1:LowW] <= coded_length_q[BytesW-1:LowW] +
-          (add_length ? BytesHighW'(info_length[LenSumW-1:LowW]) : '0) + BytesHighW'(length_carry_q);
+      overflow_q <= 1'b0;
+      error_q    <= 1'b0;
+    end else if (add_length) begin
+      overflow_q <= overflow_q || info.overflow;
+      error_q    <= error_q || info.error;
     end
   end
 
@@ -527,30 +551,14 @@ module fj_rate
       .add_bin  (group.bin),
       .add_cost (group.cost),
       .search   (search),
-      .allotment(allotment_q),
+      .allotment(allotment),
       .found    (cut_found),
       .cut_bin  (cut_bin),
       .above    (cut_above)
   );
 
   // Fixed costs: SOC, SIZ, COD and QCD, EOC, SOT and SOD per tile-part, and
-  // one byte per packet. The fixed sum, the margin and the allotment take two
-  // cycles each, the low parts and their carries first.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      high_half_q <= 1'b0;
-    end else begin
-      high_half_q <= (state_q == T_FIXED || state_q == T_MARGIN || state_q == T_ALLOT ||
-          state_q == T_KEPT) && !high_half_q;
-    end
-  end
-
-  assign fixed_low = (LowW + 2)'(main_bytes_q[LowW-1:0]) + (LowW + 2)'(tile_bytes_q[LowW-1:0]) +
-      (LowW + 2)'(packets_q[LowW-1:0]) + (LowW + 2)'(2);
-  assign margin_low = (LowW + 2)'(budget_q[LowW-1:0]) - (LowW + 2)'(fixed_q[LowW-1:0]);
-  assign allot_low = ((LowW + 4)'(margin_q[LowW-1:0]) << 3) - (LowW + 4)'(margin_q[LowW-1:0]) -
-      (LowW + 4)'(empty_units_q[LowW-1:0]);
-
+  // one byte per packet
   always_ff @(posedge clk) begin
     if (state_q == T_PACKETS) begin
       main_bytes_q <= BytesW'(2 + 40 + 14 + 5) + (format == FORMAT_MONO ? BytesW'(3) : BytesW'(9)) +
@@ -559,46 +567,107 @@ module fj_rate
       packets_q <= BytesW'(precinct_count_q) * (BytesW'(layers_m1) + BytesW'(1));
       tile_bytes_q <= BytesW'(part_count_q) * BytesW'(14);
     end
-    if (state_q == T_FIXED && !high_half_q) begin
-      fixed_q[LowW-1:0] <= fixed_low[LowW-1:0];
-      fixed_carry_q     <= fixed_low[LowW+1:LowW];
-    end
-    if (state_q == T_FIXED && high_half_q) begin
-      fixed_q[BytesW-1:LowW] <= main_bytes_q[BytesW-1:LowW] + tile_bytes_q[BytesW-1:LowW] +
-          packets_q[BytesW-1:LowW] + BytesHighW'(fixed_carry_q);
-    end
-    if (state_q == T_MARGIN && !high_half_q) begin
-      margin_q[LowW-1:0] <= margin_low[LowW-1:0];
-      margin_carry_q     <= margin_low[LowW+1:LowW];
-    end
-    if (state_q == T_MARGIN && high_half_q) begin
-      margin_q[AllotW-1:LowW] <= AllotHighW'(budget_q[31:LowW]) - AllotHighW'(fixed_q[BytesW-1:LowW]) +
-          AllotHighW'($signed(margin_carry_q));
-    end
-    if (state_q == T_ALLOT && !high_half_q) begin
-      allotment_q[LowW-1:0] <= allot_low[LowW-1:0];
-      allot_carry_q         <= allot_low[LowW+3:LowW];
-    end
-    if (state_q == T_ALLOT && high_half_q) begin
-      allotment_q[AllotW-1:LowW] <= (margin_q[AllotW-1:LowW] << 3) - margin_q[AllotW-1:LowW] -
-          AllotHighW'(empty_units_q[CostW-1:LowW]) + AllotHighW'($signed(allot_carry_q));
-    end
     if (state_q == T_CHECK) trimmed_q <= trimmed;
   end
 
-  assign trimmed = $signed(AllotW'(full_cost_q)) > allotment_q;
+  // Per-frame sums: the fixed costs, the margin (budget less fixed costs),
+  // the allotment (seven times the margin less the empty-block units), the
+  // kept units (allotment less what is left) and the dividend (empty and
+  // kept units plus six). Each state adds three operands in parts of PartW
+  // bits from the low part up, one part a cycle, with the carry between
+  // parts registered. The parts of the operands are picked into registers a
+  // cycle ahead of their add, so a state lasts NumParts + 1 cycles.
+  // Subtrahends go in inverted, with their ones in the first carry.
+  assign part_state  = state_q inside {T_FIXED, T_MARGIN, T_ALLOT, T_KEPT, T_DIVIDEND};
+  assign part_last   = part_q == PartIndexW'(NumParts);
+  assign part_select = SelectW'(part_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      part_q      <= '0;
+      sum_valid_q <= 1'b0;
+    end else begin
+      part_q      <= !part_state || part_last ? '0 : part_q + 1'b1;
+      sum_valid_q <= part_state && !part_last;
+    end
+  end
+
+  always_comb begin
+    sum_a           = '0;
+    sum_b           = '0;
+    sum_c           = '0;
+    sum_first_carry = '0;
+    case (state_q)
+      T_FIXED: begin
+        sum_a           = WideW'(main_bytes_q);
+        sum_b           = WideW'(tile_bytes_q);
+        sum_c           = WideW'(packets_q);
+        sum_first_carry = 2'd2;
+      end
+      T_MARGIN: begin
+        sum_a           = WideW'(budget_q);
+        sum_b           = ~WideW'(fixed_q[BytesW-1:0]);
+        sum_first_carry = 2'd1;
+      end
+      T_ALLOT: begin
+        sum_a           = margin_q << 3;
+        sum_b           = ~margin_q;
+        sum_c           = ~WideW'(empty_units_q);
+        sum_first_carry = 2'd2;
+      end
+      T_KEPT: begin
+        sum_a           = allotment_q;
+        sum_b           = ~WideW'({remaining_high_q, remaining_low_q});
+        sum_first_carry = 2'd1;
+      end
+      T_DIVIDEND: begin
+        sum_a = WideW'(empty_units_q);
+        sum_b = WideW'($signed(kept_units_q[AllotW-1:0]));
+        sum_c = WideW'(UnitsPerByte - 1);
+      end
+      default: ;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    sum_a_q           <= sum_a[PartW*part_select+:PartW];
+    sum_b_q           <= sum_b[PartW*part_select+:PartW];
+    sum_c_q           <= sum_c[PartW*part_select+:PartW];
+    sum_first_carry_q <= sum_first_carry;
+    sum_first_q       <= part_select == '0;
+  end
+
+  assign part_sum = (PartW + 2)'(sum_a_q) + (PartW + 2)'(sum_b_q) + (PartW + 2)'(sum_c_q) +
+      (PartW + 2)'(sum_first_q ? sum_first_carry_q : sum_carry_q);
+
+  // Each part enters its result at the top and the parts before it move
+  // down, so after the last part every result sits in place
+  always_ff @(posedge clk) begin
+    if (sum_valid_q) begin
+      sum_carry_q <= part_sum[PartW+1:PartW];
+      if (state_q == T_FIXED) fixed_q <= {part_sum[PartW-1:0], fixed_q[WideW-1:PartW]};
+      if (state_q == T_MARGIN) margin_q <= {part_sum[PartW-1:0], margin_q[WideW-1:PartW]};
+      if (state_q == T_ALLOT) allotment_q <= {part_sum[PartW-1:0], allotment_q[WideW-1:PartW]};
+      if (state_q == T_KEPT) kept_units_q <= {part_sum[PartW-1:0], kept_units_q[WideW-1:PartW]};
+    end
+  end
+
+  // The allotment and the margin before it wrap at AllotW bits
+  assign allotment = allotment_q[AllotW-1:0];
+
+  assign trimmed   = $signed(AllotW'(full_cost)) > allotment;
 
   // Status
   always_ff @(posedge clk) begin
     if (state_q == T_CHECK) begin
       read_error_q <= !frame_q.poisoned && error_q;
       if (frame_q.poisoned || error_q) status_q <= STATUS_AXI;
-      else if (allotment_q < 0) status_q <= STATUS_BUDGET;
+      else if (allotment < 0) status_q <= STATUS_BUDGET;
       else status_q <= STATUS_OK;
     end
   end
 
-  assign search = state_q == T_CHECK && !frame_q.poisoned && !error_q && allotment_q >= 0 && trimmed;
+  assign search = state_q == T_CHECK && !frame_q.poisoned && !error_q && allotment >= 0 && trimmed;
 
   // Second read: groups above the cut bin, then the groups of the cut bin in
   // frame order that fit what is left of the allotment and follow their
@@ -628,9 +697,9 @@ module fj_rate
   // cost above the cut bin. The low 32 bits and their borrow come first and
   // the borrow reaches the high part a cycle later, in the first cycle of
   // the decision, long before the second read starts to fill.
-  assign start_cost = state_q == T_CHECK ? full_cost_q : cut_above;
-  assign start_low  = {1'b0, allotment_q[31:0]} - {1'b0, start_cost[31:0]};
-  assign start_high = allotment_q[AllotW-1:32] - RemainingHighW'(start_cost[CostW-1:32]);
+  assign start_cost = state_q == T_CHECK ? full_cost : cut_above;
+  assign start_low  = {1'b0, allotment[31:0]} - {1'b0, start_cost[31:0]};
+  assign start_high = allotment[AllotW-1:32] - RemainingHighW'(start_cost[CostW-1:32]);
 
   always_ff @(posedge clk) begin
     if (!rst_n) start_borrow_q <= 1'b0;
@@ -751,36 +820,13 @@ module fj_rate
   // Kept bytes: ceil((empty units + kept units) / 7) by shift and subtract
   assign remainder_shift = {remainder_q[2:0], dividend_q[DivideW-1]};
 
-  // The kept units (allotment less what is left) and the dividend are formed
-  // over three cycles, each with one carry chain of about 20 bits. They start
-  // a cycle after the second read, because the frame's last group can still
-  // take from what is left in the read's last cycle.
-  assign kept_low = (LowW + 1)'(allotment_q[LowW-1:0]) - (LowW + 1)'(remaining_low_q[LowW-1:0]);
-  assign dividend_low = (LowW + 2)'(empty_units_q[LowW-1:0]) + (LowW + 2)'(kept_low_q) +
-      (LowW + 2)'(UnitsPerByte - 1);
-
-  always_ff @(posedge clk) begin
-    if (state_q == T_KEPT && !high_half_q) begin
-      kept_low_q      <= kept_low[LowW-1:0];
-      kept_borrow_q   <= kept_low[LowW];
-      remaining_top_q <= {remaining_high_q, remaining_low_q[31:LowW]};
-    end
-    if (state_q == T_KEPT && high_half_q) begin
-      kept_high_q      <= allotment_q[AllotW-1:LowW] - remaining_top_q - AllotHighW'(kept_borrow_q);
-      dividend_carry_q <= dividend_low[LowW+1:LowW];
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (state_q == T_READ2) begin
       quotient_q <= '0;
       remainder_q <= '0;
       divide_step_q <= '0;
-    end else if (state_q == T_KEPT && high_half_q) begin
-      dividend_q[LowW-1:0] <= dividend_low[LowW-1:0];
-    end else if (state_q == T_DIVIDEND) begin
-      dividend_q[DivideW-1:LowW] <= DivideHighW'(empty_units_q[CostW-1:LowW]) +
-          DivideHighW'($signed(kept_high_q)) + DivideHighW'(dividend_carry_q);
+    end else if (state_q == T_DIVIDEND && sum_valid_q) begin
+      dividend_q <= {part_sum[PartW-1:0], dividend_q[WideW-1:PartW]};
     end else if (state_q == T_DIVIDE && divide_step_q != DivideStepW'(DivideW)) begin
       dividend_q    <= dividend_q << 1;
       divide_step_q <= divide_step_q + 1'b1;
@@ -794,18 +840,17 @@ module fj_rate
     end
   end
 
-  // Coded bytes of the frame, formed while the margin is, from the fixed
-  // costs and the summed pass lengths
-  assign coded_total_low = (LowW + 1)'(fixed_q[LowW-1:0]) + (LowW + 1)'(coded_length_q[LowW-1:0]);
+  // Coded bytes of the frame, formed part by part beside the margin, from
+  // the fixed costs and the summed pass lengths
+  assign coded_length_wide = WideW'(coded_length);
+  assign coded_total_part = (PartW + 1)'(fixed_q[PartW*part_select+:PartW]) +
+      (PartW + 1)'(coded_length_wide[PartW*part_select+:PartW]) +
+      (PartW + 1)'(part_select != '0 && coded_total_carry_q);
 
   always_ff @(posedge clk) begin
-    if (state_q == T_MARGIN && !high_half_q) begin
-      coded_total_q[LowW-1:0] <= coded_total_low[LowW-1:0];
-      coded_total_carry_q     <= coded_total_low[LowW];
-    end
-    if (state_q == T_MARGIN && high_half_q) begin
-      coded_total_q[BytesW-1:LowW] <= fixed_q[BytesW-1:LowW] + coded_length_q[BytesW-1:LowW] +
-          BytesHighW'(coded_total_carry_q);
+    if (state_q == T_MARGIN && !part_last) begin
+      coded_total_q[PartW*part_select+:PartW] <= coded_total_part[PartW-1:0];
+      coded_total_carry_q                     <= coded_total_part[PartW];
     end
   end
 
@@ -853,7 +898,9 @@ module fj_rate
       formed_q.channel <= frame_q.channel;
       formed_q.sequence_number <= sequence_q;
       formed_q.status <= feedback_status;
-      formed_q.coded_bytes <= feedback_status == STATUS_AXI ? '0 : saturate(coded_total_q);
+      formed_q.coded_bytes <= feedback_status == STATUS_AXI ? '0 : saturate(
+          coded_total_q[BytesW-1:0]
+      );
       // The final bytes of a frame decided OK are within its 32-bit budget
       formed_q.final_bytes <= feedback_status == STATUS_OK ? fixed_q[31:0] + quotient_q[31:0] : '0;
     end

@@ -3,9 +3,9 @@
 // 16-bit-aligned pieces each (the difference of two points taken piece by
 // piece, without carries), and each length is cut into two 11-bit halves.
 // Each half is multiplied in parts of 4, 4 and 3 bits, so the first stage
-// holds only 17 x 4 multiplies, and the next stage sums the parts of both
-// sides. We then fold the results into 16-bit columns and resolve the sign
-// over three stages, so that no stage carries more than about 32 bits.
+// holds only 17 x 4 multiplies. The next stage sums the parts of each side
+// and the two after take the difference of the sides. We then fold the
+// results into 16-bit columns and resolve the sign over four stages.
 module fj_rate_cross
   import fj_rate_pkg::*;
 (
@@ -24,6 +24,9 @@ module fj_rate_cross
   localparam int unsigned ProductW = 17 + HalfW + 1;
   localparam int unsigned ColumnW = ProductW + 1;
   localparam int unsigned PairW = ColumnW + 16 + 1;
+  localparam int unsigned UpperW = PairW - 16;
+  localparam int unsigned UpperLowW = 15;
+  localparam int unsigned SideW = ProductW + 1;
   localparam int unsigned Columns = CrossPieces + 1;
 
   logic [1:0][NumParts-1:0][PartW:0] lj_part;
@@ -53,30 +56,76 @@ module fj_rate_cross
     end
   end
 
-  // Stage 2: the difference of the two sides for each piece and half
-  logic signed [ProductW:0] low_q [CrossPieces];
-  logic signed [ProductW:0] high_q[CrossPieces];
+  // Stage 2: the parts of each side summed, for each piece and half
+  logic signed [SideW-1:0] left_low_q  [CrossPieces];
+  logic signed [SideW-1:0] left_high_q [CrossPieces];
+  logic signed [SideW-1:0] right_low_q [CrossPieces];
+  logic signed [SideW-1:0] right_high_q[CrossPieces];
 
-  function automatic logic signed [ProductW:0] side_difference(
-      input logic [NumParts-1:0][PartProductW-1:0] left,
-      input logic [NumParts-1:0][PartProductW-1:0] right);
-    side_difference = '0;
+  function automatic logic signed [SideW-1:0] side_sum(
+      input logic [NumParts-1:0][PartProductW-1:0] parts);
+    side_sum = '0;
     for (int unsigned p = 0; p < NumParts; p++) begin
-      side_difference = side_difference + ((ProductW + 1)'($signed(left[p])) <<< (PartW * p)) -
-          ((ProductW + 1)'($signed(right[p])) <<< (PartW * p));
+      side_sum = side_sum + (SideW'($signed(parts[p])) <<< (PartW * p));
     end
   endfunction
 
-  for (genvar i = 0; i < CrossPieces; i++) begin : g_differences
+  for (genvar i = 0; i < CrossPieces; i++) begin : g_sides
     always_ff @(posedge clk) begin
-      low_q[i]  <= side_difference(left_q[i][0], right_q[i][0]);
-      high_q[i] <= side_difference(left_q[i][1], right_q[i][1]);
+      left_low_q[i]   <= side_sum(left_q[i][0]);
+      left_high_q[i]  <= side_sum(left_q[i][1]);
+      right_low_q[i]  <= side_sum(right_q[i][0]);
+      right_high_q[i] <= side_sum(right_q[i][1]);
     end
   end
 
-  // Stage 3: 16-bit columns. A low-half term of piece i sits at bit 16 i and
-  // a high-half term at bit 16 i + 11, so each splits into the part inside
-  // its column and the part carried into the next.
+  // Stages 3 and 4: the difference of the two sides, the low 16 bits with
+  // their borrow first and the upper bits a stage later. A low-half term of
+  // piece i sits at bit 16 i and a high-half term at bit 16 i + 11, so each
+  // splits into the part inside its column and the part carried into the
+  // next. Stage 4 keeps the carried parts and sums the parts inside.
+  localparam int unsigned UpperSideW = SideW - 16;
+  localparam int unsigned OwnW = 17;
+  localparam int unsigned HighCarriedW = SideW - 5;
+
+  logic        [            15:0] difference_low_q   [          2] [CrossPieces];
+  logic                           difference_borrow_q[          2] [CrossPieces];
+  logic signed [  UpperSideW-1:0] left_upper_q       [          2] [CrossPieces];
+  logic signed [  UpperSideW-1:0] right_upper_q      [          2] [CrossPieces];
+  logic        [        OwnW-1:0] own_q              [CrossPieces];
+  logic signed [  UpperSideW-1:0] low_carried_q      [CrossPieces];
+  logic signed [HighCarriedW-1:0] high_carried_q     [CrossPieces];
+
+  for (genvar i = 0; i < CrossPieces; i++) begin : g_differences
+    for (genvar k = 0; k < 2; k++) begin : g_half
+      logic signed [SideW-1:0] left;
+      logic signed [SideW-1:0] right;
+      logic        [     16:0] low;
+
+      assign left  = k == 0 ? left_low_q[i] : left_high_q[i];
+      assign right = k == 0 ? right_low_q[i] : right_high_q[i];
+      assign low   = {1'b0, left[15:0]} - {1'b0, right[15:0]};
+
+      always_ff @(posedge clk) begin
+        difference_low_q[k][i]    <= low[15:0];
+        difference_borrow_q[k][i] <= low[16];
+        left_upper_q[k][i]        <= left[SideW-1:16];
+        right_upper_q[k][i]       <= right[SideW-1:16];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      own_q[i] <= {1'b0, difference_low_q[0][i]} + {1'b0, difference_low_q[1][i][4:0], 11'd0};
+      low_carried_q[i] <= left_upper_q[0][i] - right_upper_q[0][i] -
+          UpperSideW'(difference_borrow_q[0][i]);
+      high_carried_q[i] <= {
+        left_upper_q[1][i] - right_upper_q[1][i] - UpperSideW'(difference_borrow_q[1][i]),
+        difference_low_q[1][i][15:5]
+      };
+    end
+  end
+
+  // Stage 5: 16-bit columns
   logic signed [ColumnW-1:0] column_q[Columns];
 
   for (genvar m = 0; m < Columns; m++) begin : g_columns
@@ -84,13 +133,13 @@ module fj_rate_cross
     logic signed [ColumnW-1:0] carried_part;
 
     if (m < CrossPieces) begin : g_inside
-      assign own_part = ColumnW'({1'b0, low_q[m][15:0]}) + ColumnW'({1'b0, high_q[m][4:0], 11'd0});
+      assign own_part = ColumnW'(own_q[m]);
     end else begin : g_no_inside
       assign own_part = '0;
     end
 
     if (m > 0) begin : g_carried
-      assign carried_part = ColumnW'(low_q[m-1] >>> 16) + ColumnW'(high_q[m-1] >>> 5);
+      assign carried_part = ColumnW'(low_carried_q[m-1]) + ColumnW'(high_carried_q[m-1]);
     end else begin : g_no_carried
       assign carried_part = '0;
     end
@@ -98,18 +147,57 @@ module fj_rate_cross
     always_ff @(posedge clk) column_q[m] <= own_part + carried_part;
   end
 
-  // Stage 4: pairs of columns, 32 bits apart
+  // Stages 6 and 7: pairs of columns, 32 bits apart. The lower column's
+  // low 16 bits pass, and the rest of the pair is the lower column's upper
+  // bits plus the upper column, summed as 15 low bits with their carry and
+  // the high bits a stage later.
+  logic        [                15:0] low_column_q  [2];
+  logic        [       UpperLowW-1:0] upper_low_q   [2];
+  logic                               upper_carry_q [2];
+  logic signed [UpperW-UpperLowW-1:0] lower_top_q   [2];
+  logic signed [UpperW-UpperLowW-1:0] upper_top_q   [2];
+  logic signed [         ColumnW-1:0] high_column_q;
+
+  for (genvar k = 0; k < 2; k++) begin : g_pair_parts
+    logic signed [ UpperW-1:0] lower_rest;
+    logic signed [ UpperW-1:0] upper_column;
+    logic        [UpperLowW:0] upper_low;
+
+    assign lower_rest = UpperW'(column_q[2*k] >>> 16);
+    assign upper_column = UpperW'(column_q[2*k+1]);
+    assign upper_low    = (UpperLowW + 1)'(lower_rest[UpperLowW-1:0]) +
+        (UpperLowW + 1)'(upper_column[UpperLowW-1:0]);
+
+    always_ff @(posedge clk) begin
+      low_column_q[k]  <= column_q[2*k][15:0];
+      upper_low_q[k]   <= upper_low[UpperLowW-1:0];
+      upper_carry_q[k] <= upper_low[UpperLowW];
+      lower_top_q[k]   <= lower_rest[UpperW-1:UpperLowW];
+      upper_top_q[k]   <= upper_column[UpperW-1:UpperLowW];
+    end
+  end
+
+  always_ff @(posedge clk) high_column_q <= column_q[4];
+
   logic signed [  PairW-1:0] pair_low_q;
   logic signed [  PairW-1:0] pair_mid_q;
   logic signed [ColumnW-1:0] pair_high_q;
 
   always_ff @(posedge clk) begin
-    pair_low_q  <= PairW'(column_q[0]) + (PairW'(column_q[1]) <<< 16);
-    pair_mid_q  <= PairW'(column_q[2]) + (PairW'(column_q[3]) <<< 16);
-    pair_high_q <= column_q[4];
+    pair_low_q <= {
+      lower_top_q[0] + upper_top_q[0] + (UpperW - UpperLowW)'(upper_carry_q[0]),
+      upper_low_q[0],
+      low_column_q[0]
+    };
+    pair_mid_q <= {
+      lower_top_q[1] + upper_top_q[1] + (UpperW - UpperLowW)'(upper_carry_q[1]),
+      upper_low_q[1],
+      low_column_q[1]
+    };
+    pair_high_q <= high_column_q;
   end
 
-  // Stage 5: the carry of the low pair into the middle one. The low 32 bits
+  // Stage 8: the carry of the low pair into the middle one. The low 32 bits
   // of each pair are not negative, so they cannot change the sign and only
   // the part above them is carried on.
   logic signed [33:0] middle_q;
@@ -122,7 +210,7 @@ module fj_rate_cross
     top_q         <= pair_high_q;
   end
 
-  // Stage 6: the sign of everything above the low 64 bits
+  // Stage 9: the sign of everything above the low 64 bits
   logic signed [ColumnW+1:0] upper;
 
   assign upper = (ColumnW + 2)'(top_q) + (ColumnW + 2)'(middle_high_q) + (ColumnW + 2)'(middle_q >>> 32);

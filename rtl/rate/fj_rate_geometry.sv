@@ -45,19 +45,28 @@ module fj_rate_geometry
 
   localparam int unsigned GeoW = 17;
   localparam int unsigned CountW = 13;
-  localparam int unsigned LowW = 20;
-  localparam int unsigned PrecinctLowW = 16;
+  localparam int unsigned LowW = 12;
   localparam int unsigned EmptyTopLsb = LowW + (CostW - LowW) / 2;
+  localparam int unsigned PrecinctLowW = 11;
+  localparam int unsigned PrecinctTopLsb = 22;
+  localparam int unsigned PartLowW = 10;
+  localparam int unsigned BaseLowW = 21;
+  localparam int unsigned RoundW = 2 ** LevelW;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     G_IDLE,
     G_TILE,
     G_COMPONENT,
+    G_LEVEL,
     G_RESOLUTION,
+    G_SHIFT,
     G_GRID,
+    G_SPAN,
     G_CHECK,
     G_PRECINCT,
+    G_CLIP,
     G_BAND,
+    G_COUNT,
     G_TREE,
     G_BLOCKS,
     G_TILE_END,
@@ -67,12 +76,13 @@ module fj_rate_geometry
   geometry_state_e                             state_q;
 
   // Tile grid
-  logic            [       GeoW-1:0]           image_x1;
-  logic            [       GeoW-1:0]           image_y1;
+  logic            [       GeoW-1:0]           image_x1_q;
+  logic            [       GeoW-1:0]           image_y1_q;
   logic            [       GeoW-1:0]           column_q;
   logic            [       GeoW-1:0]           row_q;
-  logic            [       GeoW-1:0]           column_end;
-  logic            [       GeoW-1:0]           row_end;
+  logic            [       GeoW-1:0]           first_column_end_q;
+  logic            [       GeoW-1:0]           column_end_q;
+  logic            [       GeoW-1:0]           row_end_q;
   logic                                        column_last_q;
   logic                                        row_last_q;
   logic            [       GeoW-1:0]           tx0_q;
@@ -94,6 +104,10 @@ module fj_rate_geometry
   logic                                        band_last;
   logic                                        precinct_last;
   logic                                        block_last;
+  logic            [     CountW-1:0]           wide_last_q;
+  logic            [     CountW-1:0]           high_last_q;
+  logic            [     CountW-1:0]           columns_last_q;
+  logic            [     CountW-1:0]           rows_last_q;
 
   // Tile-component and resolution
   logic            [       GeoW-1:0]           tcx0_q;
@@ -116,13 +130,25 @@ module fj_rate_geometry
   logic            [            3:0]           band_ppy_q;
   logic            [            3:0]           xcb_q;
   logic            [            3:0]           ycb_q;
+  logic            [     RoundW-1:0]           x_block_mask_q;
+  logic            [     RoundW-1:0]           y_block_mask_q;
   logic            [            3:0]           block_log2;
   logic            [     LevelW-1:0]           reduce;
   logic            [     LevelW-1:0]           band_level;
+  logic            [     LevelW-1:0]           reduce_q;
+  logic            [     LevelW-1:0]           band_level_q;
+  logic            [     RoundW-1:0]           band_mask_q;
+  logic            [     RoundW-1:0]           round_q;
+  logic            [            3:0]           round_up_q;
 
   // Precinct grid and subbands of the resolution
   logic            [       GeoW-1:0]           px0_q;
   logic            [       GeoW-1:0]           py0_q;
+  logic            [     CountW-1:0]           px1_q;
+  logic            [     CountW-1:0]           py1_q;
+  logic                                        spill_x_q;
+  logic                                        spill_y_q;
+  logic                                        resolution_filled_q;
   logic            [     CountW-1:0]           wide_q;
   logic            [     CountW-1:0]           high_q;
   logic            [            2:0][GeoW-1:0] sx0_q;
@@ -135,15 +161,21 @@ module fj_rate_geometry
   logic            [       GeoW-1:0]           cell_column_next_q;
   logic            [       GeoW-1:0]           cell_row_q;
   logic            [       GeoW-1:0]           cell_row_next_q;
-  logic            [       GeoW-1:0]           cell_x0;
-  logic            [       GeoW-1:0]           cell_y0;
-  logic            [       GeoW-1:0]           cell_x1;
-  logic            [       GeoW-1:0]           cell_y1;
+  logic            [       GeoW-1:0]           cell_x0_q;
+  logic            [       GeoW-1:0]           cell_y0_q;
+  logic            [       GeoW-1:0]           cell_x1_q;
+  logic            [       GeoW-1:0]           cell_y1_q;
   logic            [            2:0][GeoW-1:0] rx0_q;
   logic            [            2:0][GeoW-1:0] ry0_q;
   logic            [            2:0][GeoW-1:0] rx1_q;
   logic            [            2:0][GeoW-1:0] ry1_q;
   logic            [            2:0]           filled;
+  logic            [     CountW-1:0]           band_x0_q;
+  logic            [     CountW-1:0]           band_y0_q;
+  logic            [     CountW-1:0]           band_x1_q;
+  logic            [     CountW-1:0]           band_y1_q;
+  logic                                        band_x_up_q;
+  logic                                        band_y_up_q;
   logic            [     CountW-1:0]           columns_q;
   logic            [     CountW-1:0]           rows_q;
   logic            [      TreeW-1:0]           tree_q;
@@ -161,10 +193,12 @@ module fj_rate_geometry
   logic            [BlockIndexW-1:0]           block_index_q;
   addr_t                                       tile_base_q;
   addr_t                                       next_base_q;
-  addr_t                                       per_block;
+  logic            [   BaseLowW-1:0]           per_block;
   logic            [      CostW-1:0]           empty_q;
   logic            [           31:0]           precinct_q;
   logic                                        precinct_carry_q;
+  logic                                        precinct_mid_carry_q;
+  logic                                        base_carry_q;
   logic            [    HeaderW-1:0]           block_units;
   logic            [    HeaderW-1:0]           units_q;
   logic                                        units_valid_q;
@@ -174,18 +208,12 @@ module fj_rate_geometry
   assign out_free        = !out_valid_q || block_ready;
   assign emit            = state_q == G_BLOCKS && (!hold_valid_q || out_free);
 
-  // Tile grid walk
-  assign image_x1        = GeoW'(image_x) + GeoW'(frame_width);
-  assign image_y1        = GeoW'(image_y) + GeoW'(frame_height);
-  assign column_end      = column_q + GeoW'(tile_width);
-  assign row_end         = row_q + GeoW'(tile_height);
-
   // Loop ends
   assign component_last  = format == FORMAT_MONO || component_q == ComponentW'(2);
   assign resolution_last = resolution_q == levels;
   assign band_last       = resolution_q == '0 || band_q == 2'd2;
-  assign precinct_last   = kx_q == wide_q - 1'b1 && ky_q == high_q - 1'b1;
-  assign block_last      = bx_q == columns_q - 1'b1 && by_q == rows_q - 1'b1;
+  assign precinct_last   = kx_q == wide_last_q && ky_q == high_last_q;
+  assign block_last      = bx_q == columns_last_q && by_q == rows_last_q;
 
   // Control
   always_ff @(posedge clk) begin
@@ -195,28 +223,33 @@ module fj_rate_geometry
       case (state_q)
         G_IDLE:       if (start) state_q <= G_TILE;
         G_TILE:       state_q <= G_COMPONENT;
-        G_COMPONENT:  state_q <= G_RESOLUTION;
-        G_RESOLUTION: state_q <= G_GRID;
-        G_GRID:       state_q <= G_CHECK;
+        G_COMPONENT:  state_q <= G_LEVEL;
+        G_LEVEL:      state_q <= G_RESOLUTION;
+        G_RESOLUTION: state_q <= G_SHIFT;
+        G_SHIFT:      state_q <= G_GRID;
+        G_GRID:       state_q <= G_SPAN;
+        G_SPAN:       state_q <= G_CHECK;
         G_CHECK: begin
           if (wide_q != '0 && high_q != '0) state_q <= G_PRECINCT;
-          else if (!resolution_last) state_q <= G_RESOLUTION;
+          else if (!resolution_last) state_q <= G_LEVEL;
           else if (!component_last) state_q <= G_COMPONENT;
           else state_q <= G_TILE_END;
         end
-        G_PRECINCT:   state_q <= G_BAND;
+        G_PRECINCT:   state_q <= G_CLIP;
+        G_CLIP:       state_q <= G_BAND;
         G_BAND: begin
-          if (band_filled) state_q <= G_TREE;
+          if (band_filled) state_q <= G_COUNT;
           else if (!precinct_last || !band_last) state_q <= G_PRECINCT;
-          else if (!resolution_last) state_q <= G_RESOLUTION;
+          else if (!resolution_last) state_q <= G_LEVEL;
           else if (!component_last) state_q <= G_COMPONENT;
           else state_q <= G_TILE_END;
         end
+        G_COUNT:      state_q <= G_TREE;
         G_TREE:       state_q <= G_BLOCKS;
         G_BLOCKS: begin
           if (emit && block_last) begin
             if (!precinct_last || !band_last) state_q <= G_PRECINCT;
-            else if (!resolution_last) state_q <= G_RESOLUTION;
+            else if (!resolution_last) state_q <= G_LEVEL;
             else if (!component_last) state_q <= G_COMPONENT;
             else state_q <= G_TILE_END;
           end
@@ -231,26 +264,35 @@ module fj_rate_geometry
   end
 
 
-  // Tile position
+  // Tile position. The image end and each tile's end are kept in registers,
+  // so a tile takes one add and the clip takes none.
   always_ff @(posedge clk) begin
     if (start) begin
-      column_q     <= GeoW'(tile_x);
-      row_q        <= GeoW'(tile_y);
-      tile_index_q <= '0;
+      image_x1_q         <= GeoW'(image_x) + GeoW'(frame_width);
+      image_y1_q         <= GeoW'(image_y) + GeoW'(frame_height);
+      column_q           <= GeoW'(tile_x);
+      row_q              <= GeoW'(tile_y);
+      first_column_end_q <= GeoW'(tile_x) + GeoW'(tile_width);
+      column_end_q       <= GeoW'(tile_x) + GeoW'(tile_width);
+      row_end_q          <= GeoW'(tile_y) + GeoW'(tile_height);
+      tile_index_q       <= '0;
     end else if (state_q == G_TILE) begin
       tx0_q         <= column_q > GeoW'(image_x) ? column_q : GeoW'(image_x);
       ty0_q         <= row_q > GeoW'(image_y) ? row_q : GeoW'(image_y);
-      tx1_q         <= column_end < image_x1 ? column_end : image_x1;
-      ty1_q         <= row_end < image_y1 ? row_end : image_y1;
-      column_last_q <= column_end >= image_x1;
-      row_last_q    <= row_end >= image_y1;
+      tx1_q         <= column_end_q < image_x1_q ? column_end_q : image_x1_q;
+      ty1_q         <= row_end_q < image_y1_q ? row_end_q : image_y1_q;
+      column_last_q <= column_end_q >= image_x1_q;
+      row_last_q    <= row_end_q >= image_y1_q;
     end else if (state_q == G_TILE_END && (!hold_valid_q || out_free)) begin
       tile_index_q <= tile_index_q + 1'b1;
       if (column_last_q) begin
-        column_q <= GeoW'(tile_x);
-        row_q    <= row_q + GeoW'(tile_height);
+        column_q     <= GeoW'(tile_x);
+        column_end_q <= first_column_end_q;
+        row_q        <= row_end_q;
+        row_end_q    <= row_end_q + GeoW'(tile_height);
       end else begin
-        column_q <= column_end;
+        column_q     <= column_end_q;
+        column_end_q <= column_end_q + GeoW'(tile_width);
       end
     end
   end
@@ -276,7 +318,7 @@ module fj_rate_geometry
       else component_q <= component_q + 1'b1;
     end else if (advance) begin
       if (!precinct_last) begin
-        if (kx_q == wide_q - 1'b1) begin
+        if (kx_q == wide_last_q) begin
           kx_q <= '0;
           ky_q <= ky_q + 1'b1;
         end else begin
@@ -323,22 +365,42 @@ module fj_rate_geometry
   assign ycb            = band_ppy < block_log2 ? band_ppy : block_log2;
 
   always_ff @(posedge clk) begin
+    if (state_q == G_LEVEL) begin
+      reduce_q     <= reduce;
+      band_level_q <= band_level;
+      band_mask_q  <= RoundW'((RoundW'(1) << band_level) - 1'b1);
+      round_q      <= RoundW'((RoundW'(1) << reduce) - 1'b1);
+    end
     if (state_q == G_RESOLUTION) begin
-      ppx_q      <= ppx;
-      ppy_q      <= ppy;
-      band_ppx_q <= band_ppx;
-      band_ppy_q <= band_ppy;
-      xcb_q      <= xcb;
-      ycb_q      <= ycb;
+      ppx_q          <= ppx;
+      ppy_q          <= ppy;
+      band_ppx_q     <= band_ppx;
+      band_ppy_q     <= band_ppy;
+      xcb_q          <= xcb;
+      ycb_q          <= ycb;
+      x_block_mask_q <= RoundW'((RoundW'(1) << xcb) - 1'b1);
+      y_block_mask_q <= RoundW'((RoundW'(1) << ycb) - 1'b1);
     end
   end
 
+  // A corner rounded up is the shifted corner, plus one when bits are
+  // shifted out. The shift and the test take one cycle and the increment
+  // the next.
   always_ff @(posedge clk) begin
     if (state_q == G_RESOLUTION) begin
-      trx0_q <= (tcx0_q + (GeoW'(1) << reduce) - 1'b1) >> reduce;
-      try0_q <= (tcy0_q + (GeoW'(1) << reduce) - 1'b1) >> reduce;
-      trx1_q <= (tcx1_q + (GeoW'(1) << reduce) - 1'b1) >> reduce;
-      try1_q <= (tcy1_q + (GeoW'(1) << reduce) - 1'b1) >> reduce;
+      trx0_q        <= tcx0_q >> reduce_q;
+      try0_q        <= tcy0_q >> reduce_q;
+      trx1_q        <= tcx1_q >> reduce_q;
+      try1_q        <= tcy1_q >> reduce_q;
+      round_up_q[0] <= (tcx0_q[RoundW-1:0] & round_q) != '0;
+      round_up_q[1] <= (tcy0_q[RoundW-1:0] & round_q) != '0;
+      round_up_q[2] <= (tcx1_q[RoundW-1:0] & round_q) != '0;
+      round_up_q[3] <= (tcy1_q[RoundW-1:0] & round_q) != '0;
+    end else if (state_q == G_SHIFT) begin
+      trx0_q <= trx0_q + GeoW'(round_up_q[0]);
+      try0_q <= try0_q + GeoW'(round_up_q[1]);
+      trx1_q <= trx1_q + GeoW'(round_up_q[2]);
+      try1_q <= try1_q + GeoW'(round_up_q[3]);
     end
   end
 
@@ -359,44 +421,72 @@ module fj_rate_geometry
 
   always_ff @(posedge clk) begin
     if (state_q == G_GRID) begin
-      px0_q <= trx0_q >> ppx_q;
-      py0_q <= try0_q >> ppy_q;
-      wide_q <= resolution_filled ? CountW'(trx1_q >> ppx_q) - CountW'(trx0_q >> ppx_q) +
-          CountW'(spill_x) : '0;
-      high_q <= resolution_filled ? CountW'(try1_q >> ppy_q) - CountW'(try0_q >> ppy_q) +
-          CountW'(spill_y) : '0;
+      px0_q               <= trx0_q >> ppx_q;
+      py0_q               <= try0_q >> ppy_q;
+      px1_q               <= CountW'(trx1_q >> ppx_q);
+      py1_q               <= CountW'(try1_q >> ppy_q);
+      spill_x_q           <= spill_x;
+      spill_y_q           <= spill_y;
+      resolution_filled_q <= resolution_filled;
+    end
+    if (state_q == G_SPAN) begin
+      wide_q <= resolution_filled_q ? px1_q - CountW'(px0_q) + CountW'(spill_x_q) : '0;
+      high_q <= resolution_filled_q ? py1_q - CountW'(py0_q) + CountW'(spill_y_q) : '0;
+    end
+    if (state_q == G_CHECK) begin
+      wide_last_q <= wide_q - 1'b1;
+      high_last_q <= high_q - 1'b1;
     end
   end
 
   // Subband rectangles of the resolution (Annex B.5)
+  // A subband edge is (t + 2^n - 1 - o) >> n for the tile-component edge t
+  // and band level n, where the offset o is 2^(n-1) on the high-pass side and
+  // zero on the low-pass side. That is t >> n plus one when the bits shifted
+  // out exceed o, so it takes a shift and a test, then an increment.
   for (genvar b = 0; b < 3; b++) begin : g_subband
-    logic [GeoW-1:0] add_x;
-    logic [GeoW-1:0] add_y;
-    logic            offset_x;
-    logic            offset_y;
+    logic              offset_x;
+    logic              offset_y;
+    logic [RoundW-1:0] offset_x_q;
+    logic [RoundW-1:0] offset_y_q;
+    logic [       3:0] up_q;
 
     // Above resolution 0, HL is band 0, LH band 1 and HH band 2
     assign offset_x = resolution_q != '0 && b != 1;
     assign offset_y = resolution_q != '0 && b != 0;
-    assign add_x = ((GeoW'(1) << band_level) - 1'b1) - (offset_x ? (GeoW'(1) << band_level) >> 1 : '0);
-    assign add_y = ((GeoW'(1) << band_level) - 1'b1) - (offset_y ? (GeoW'(1) << band_level) >> 1 : '0);
+
+    always_ff @(posedge clk) begin
+      if (state_q == G_LEVEL) begin
+        offset_x_q <= offset_x ? RoundW'((RoundW'(1) << band_level) >> 1) : '0;
+        offset_y_q <= offset_y ? RoundW'((RoundW'(1) << band_level) >> 1) : '0;
+      end
+    end
 
     always_ff @(posedge clk) begin
       if (state_q == G_RESOLUTION) begin
-        sx0_q[b] <= (tcx0_q + add_x) >> band_level;
-        sy0_q[b] <= (tcy0_q + add_y) >> band_level;
-        sx1_q[b] <= (tcx1_q + add_x) >> band_level;
-        sy1_q[b] <= (tcy1_q + add_y) >> band_level;
+        sx0_q[b] <= tcx0_q >> band_level_q;
+        sy0_q[b] <= tcy0_q >> band_level_q;
+        sx1_q[b] <= tcx1_q >> band_level_q;
+        sy1_q[b] <= tcy1_q >> band_level_q;
+        up_q[0]  <= (tcx0_q[RoundW-1:0] & band_mask_q) > offset_x_q;
+        up_q[1]  <= (tcy0_q[RoundW-1:0] & band_mask_q) > offset_y_q;
+        up_q[2]  <= (tcx1_q[RoundW-1:0] & band_mask_q) > offset_x_q;
+        up_q[3]  <= (tcy1_q[RoundW-1:0] & band_mask_q) > offset_y_q;
+      end else if (state_q == G_SHIFT) begin
+        sx0_q[b] <= sx0_q[b] + GeoW'(up_q[0]);
+        sy0_q[b] <= sy0_q[b] + GeoW'(up_q[1]);
+        sx1_q[b] <= sx1_q[b] + GeoW'(up_q[2]);
+        sy1_q[b] <= sy1_q[b] + GeoW'(up_q[3]);
       end
     end
 
     // Band region of the precinct cell
     always_ff @(posedge clk) begin
-      if (state_q == G_PRECINCT) begin
-        rx0_q[b] <= sx0_q[b] > cell_x0 ? sx0_q[b] : cell_x0;
-        ry0_q[b] <= sy0_q[b] > cell_y0 ? sy0_q[b] : cell_y0;
-        rx1_q[b] <= sx1_q[b] < cell_x1 ? sx1_q[b] : cell_x1;
-        ry1_q[b] <= sy1_q[b] < cell_y1 ? sy1_q[b] : cell_y1;
+      if (state_q == G_CLIP) begin
+        rx0_q[b] <= sx0_q[b] > cell_x0_q ? sx0_q[b] : cell_x0_q;
+        ry0_q[b] <= sy0_q[b] > cell_y0_q ? sy0_q[b] : cell_y0_q;
+        rx1_q[b] <= sx1_q[b] < cell_x1_q ? sx1_q[b] : cell_x1_q;
+        ry1_q[b] <= sy1_q[b] < cell_y1_q ? sy1_q[b] : cell_y1_q;
       end
     end
 
@@ -405,7 +495,8 @@ module fj_rate_geometry
 
   // Precinct cell in subband coordinates. The cell's column and row in the
   // precinct grid, and the ones after them, move with the loop counters, so
-  // the edges need only a shift before the clip.
+  // the edges need only a shift, which G_PRECINCT takes before the clip in
+  // G_CLIP.
   always_ff @(posedge clk) begin
     if (state_q == G_CHECK || (advance && precinct_last)) begin
       cell_column_q      <= px0_q;
@@ -413,7 +504,7 @@ module fj_rate_geometry
       cell_row_q         <= py0_q;
       cell_row_next_q    <= py0_q + 1'b1;
     end else if (advance) begin
-      if (kx_q == wide_q - 1'b1) begin
+      if (kx_q == wide_last_q) begin
         cell_column_q      <= px0_q;
         cell_column_next_q <= px0_q + 1'b1;
         cell_row_q         <= cell_row_next_q;
@@ -425,19 +516,22 @@ module fj_rate_geometry
     end
   end
 
-  assign cell_x0 = cell_column_q << band_ppx_q;
-  assign cell_y0 = cell_row_q << band_ppy_q;
-  assign cell_x1 = cell_column_next_q << band_ppx_q;
-  assign cell_y1 = cell_row_next_q << band_ppy_q;
+  always_ff @(posedge clk) begin
+    if (state_q == G_PRECINCT) begin
+      cell_x0_q <= cell_column_q << band_ppx_q;
+      cell_y0_q <= cell_row_q << band_ppy_q;
+      cell_x1_q <= cell_column_next_q << band_ppx_q;
+      cell_y1_q <= cell_row_next_q << band_ppy_q;
+    end
+  end
 
   // Block grid of the band in the precinct (Annex B.7)
-  logic [  GeoW-1:0] region_x0;
-  logic [  GeoW-1:0] region_y0;
-  logic [  GeoW-1:0] region_x1;
-  logic [  GeoW-1:0] region_y1;
-  logic [CountW-1:0] columns;
-  logic [CountW-1:0] rows;
-  logic [CountW-1:0] side;
+  logic [ GeoW-1:0] region_x0;
+  logic [ GeoW-1:0] region_y0;
+  logic [ GeoW-1:0] region_x1;
+  logic [ GeoW-1:0] region_y1;
+  logic [TreeW-1:0] column_levels;
+  logic [TreeW-1:0] row_levels;
 
   // A case rather than an index, because band_q could address a fourth band
   always_comb begin
@@ -465,19 +559,30 @@ module fj_rate_geometry
       end
     endcase
   end
-  assign columns = CountW'(((region_x1 + (GeoW'(1) << xcb_q) - 1'b1) >> xcb_q) - (region_x0 >> xcb_q));
-  assign rows = CountW'(((region_y1 + (GeoW'(1) << ycb_q) - 1'b1) >> ycb_q) - (region_y0 >> ycb_q));
-  assign side = columns_q > rows_q ? columns_q : rows_q;
 
-  // The tag-tree levels take their own cycle after the block counts, and so
-  // does the band's subband index
+  // The band region's ends are shifted to the block grid in G_BAND, the end
+  // rounded up by the same test as above, and the block counts follow in
+  // G_COUNT. The tag-tree levels of the larger side are the larger
+  // of the two sides' levels, so they need no compare of the counts.
+  assign column_levels = tree_levels(columns_q);
+  assign row_levels    = tree_levels(rows_q);
+
   logic [SubbandW-1:0] resolution_less_one;
 
   assign resolution_less_one = SubbandW'(resolution_q - 1'b1);
 
   always_ff @(posedge clk) begin
+    if (state_q == G_COUNT) begin
+      columns_q <= band_x1_q - band_x0_q + CountW'(band_x_up_q);
+      rows_q    <= band_y1_q - band_y0_q + CountW'(band_y_up_q);
+    end
+  end
+
+  always_ff @(posedge clk) begin
     if (state_q == G_TREE) begin
-      tree_q <= tree_levels(side);
+      columns_last_q <= columns_q - 1'b1;
+      rows_last_q    <= rows_q - 1'b1;
+      tree_q         <= column_levels > row_levels ? column_levels : row_levels;
       if (resolution_q == '0) subband_q <= '0;
       else subband_q <= (resolution_less_one << 1) + resolution_less_one + SubbandW'(band_q) + 1'b1;
     end
@@ -485,14 +590,18 @@ module fj_rate_geometry
 
   always_ff @(posedge clk) begin
     if (state_q == G_BAND) begin
-      columns_q <= columns;
-      rows_q <= rows;
+      band_x0_q <= CountW'(region_x0 >> xcb_q);
+      band_y0_q <= CountW'(region_y0 >> ycb_q);
+      band_x1_q <= CountW'(region_x1 >> xcb_q);
+      band_y1_q <= CountW'(region_y1 >> ycb_q);
+      band_x_up_q <= (region_x1[RoundW-1:0] & x_block_mask_q) != '0;
+      band_y_up_q <= (region_y1[RoundW-1:0] & y_block_mask_q) != '0;
       first_band_q  <= band_q == 2'd0 || (band_q == 2'd1 && !filled[0]) ||
           (band_q == 2'd2 && !filled[0] && !filled[1]);
       bx_q <= '0;
       by_q <= '0;
     end else if (emit) begin
-      if (bx_q == columns_q - 1'b1) begin
+      if (bx_q == columns_last_q) begin
         bx_q <= '0;
         by_q <= by_q + 1'b1;
       end else begin
@@ -503,7 +612,7 @@ module fj_rate_geometry
 
 
   // Blocks
-  assign per_block = block_32 ? addr_t'(3584) : addr_t'(12800);
+  assign per_block = block_32 ? BaseLowW'(3584) : BaseLowW'(12800);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -546,15 +655,29 @@ module fj_rate_geometry
   assign block_valid = out_valid_q;
   assign block       = out_q;
 
-  // Record bases
+  // Record bases. The next base takes its low part on each block and the
+  // carry into the high part a cycle later, which is before the next tile
+  // can read it.
   always_ff @(posedge clk) begin
     if (start) begin
-      next_base_q <= coded_base;
-    end else if (state_q == G_TILE) begin
+      next_base_q  <= coded_base;
+      base_carry_q <= 1'b0;
+    end else begin
+      base_carry_q <= 1'b0;
+      if (emit) begin
+        {base_carry_q, next_base_q[BaseLowW-1:0]} <= (BaseLowW + 1)'(next_base_q[BaseLowW-1:0]) +
+            (BaseLowW + 1)'(per_block);
+      end
+      next_base_q[AxiAddrW-1:BaseLowW] <= next_base_q[AxiAddrW-1:BaseLowW] +
+          (AxiAddrW - BaseLowW)'(base_carry_q);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == G_TILE) begin
       tile_base_q   <= next_base_q;
       block_index_q <= '0;
     end else if (emit) begin
-      next_base_q   <= next_base_q + per_block;
       block_index_q <= block_index_q + 1'b1;
     end
   end
@@ -579,15 +702,15 @@ module fj_rate_geometry
     if (emit) units_q <= block_units;
   end
 
-  // The precinct count is split the same way. Two precincts are at least two
-  // cycles apart, so the late carry never meets the next one.
+  // The precinct count is split the same way.
   always_ff @(posedge clk) begin
     if (start) begin
-      empty_q           <= '0;
-      precinct_q        <= '0;
-      empty_carry_q     <= 1'b0;
-      empty_mid_carry_q <= 1'b0;
-      precinct_carry_q  <= 1'b0;
+      empty_q              <= '0;
+      precinct_q           <= '0;
+      empty_carry_q        <= 1'b0;
+      empty_mid_carry_q    <= 1'b0;
+      precinct_carry_q     <= 1'b0;
+      precinct_mid_carry_q <= 1'b0;
     end else begin
       {empty_carry_q, empty_q[LowW-1:0]} <= (LowW + 1)'(empty_q[LowW-1:0]) +
           (units_valid_q ? (LowW + 1)'(units_q) : '0);
@@ -599,7 +722,9 @@ module fj_rate_geometry
       if (state_q == G_PRECINCT && band_q == '0) begin
         {precinct_carry_q, precinct_q[PrecinctLowW-1:0]} <= (PrecinctLowW + 1)'(precinct_q[PrecinctLowW-1:0]) + 1'b1;
       end
-      precinct_q[31:PrecinctLowW] <= precinct_q[31:PrecinctLowW] + (32 - PrecinctLowW)'(precinct_carry_q);
+      {precinct_mid_carry_q, precinct_q[PrecinctTopLsb-1:PrecinctLowW]} <= (PrecinctTopLsb - PrecinctLowW + 1)'(
+          precinct_q[PrecinctTopLsb-1:PrecinctLowW]) + (PrecinctTopLsb - PrecinctLowW + 1)'(precinct_carry_q);
+      precinct_q[31:PrecinctTopLsb] <= precinct_q[31:PrecinctTopLsb] + (32 - PrecinctTopLsb)'(precinct_mid_carry_q);
     end
   end
 
@@ -644,14 +769,19 @@ module fj_rate_geometry
     end
   end
 
-  // The count takes each step a cycle late
+  // The count takes each step a cycle late, and the carry of its low part
+  // a cycle after that
+  logic part_carry_q;
+
   always_ff @(posedge clk) begin
     if (start) begin
-      part_step_q <= '0;
-      part_q      <= '0;
+      part_step_q  <= '0;
+      part_q       <= '0;
+      part_carry_q <= 1'b0;
     end else begin
       part_step_q <= part_step;
-      part_q      <= part_q + PartCountW'(part_step_q);
+      {part_carry_q, part_q[PartLowW-1:0]} <= (PartLowW + 1)'(part_q[PartLowW-1:0]) + (PartLowW + 1)'(part_step_q);
+      part_q[PartCountW-1:PartLowW] <= part_q[PartCountW-1:PartLowW] + (PartCountW - PartLowW)'(part_carry_q);
     end
   end
 

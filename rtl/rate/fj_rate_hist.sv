@@ -34,6 +34,8 @@ module fj_rate_hist
   localparam logic [1:0] PhaseHigh = 2'd2;
   localparam int unsigned LowW = CostW / 2;
   localparam int unsigned HighW = CostW - LowW;
+  localparam int unsigned ThirdW = 14;
+  localparam int unsigned TopLsb = 2 * ThirdW;
 
   typedef enum logic [3:0] {
     S_IDLE,
@@ -43,7 +45,8 @@ module fj_rate_hist
     S_LANE,
     S_PICK,
     S_SUM,
-    S_SUM_HIGH,
+    S_SUM_MIDDLE,
+    S_SUM_TOP,
     S_FOUND
   } search_state_e;
 
@@ -59,6 +62,7 @@ module fj_rate_hist
   logic          [       WordW-1:0] ram_rdata;
   logic                             modify_q;
   logic          [        BinW-1:0] modify_bin_q;
+  logic          [    BinLanes-1:0] modify_lane_q;
   logic          [       CostW-1:0] modify_cost_q;
   logic                             bypass;
   logic          [       WordW-1:0] old_word;
@@ -91,6 +95,7 @@ module fj_rate_hist
   logic          [    BinLanes-1:0] prefix_carry_q;
   logic signed   [      AllotW-1:0] remaining_q;
   logic                             remaining_borrow_q;
+  logic                             remaining_top_q;
   logic          [    BinLanes-1:0] lane_greater_q;
   logic          [    BinLaneW-1:0] lane_hit;
   logic          [       CostW-1:0] lane_above;
@@ -98,6 +103,8 @@ module fj_rate_hist
   logic          [       CostW-1:0] lane_above_q;
   logic                             above_carry_q;
   logic                             read_pending_q;
+  logic          [        ThirdW:0] remaining_middle;
+  logic          [        ThirdW:0] above_middle;
 
   // Updates
   // A bin update reads its word, registers the old word and the low half of
@@ -120,6 +127,7 @@ module fj_rate_hist
   always_ff @(posedge clk) begin
     if (add_valid) begin
       modify_bin_q  <= add_bin;
+      modify_lane_q <= BinLanes'(1) << add_bin[BinLaneW-1:0];
       modify_cost_q <= add_cost;
     end
   end
@@ -152,7 +160,14 @@ module fj_rate_hist
     end
   end
 
-  assign old_lane = old_word[modify_bin_q[BinLaneW-1:0]*CostW+:CostW];
+  // The lane is picked by a one-hot copy of the bin's low bits, which keeps
+  // the select's fan-out off the add that follows
+  always_comb begin
+    old_lane = '0;
+    for (int unsigned k = 0; k < BinLanes; k++) begin
+      if (modify_lane_q[k]) old_lane = old_lane | old_word[k*CostW+:CostW];
+    end
+  end
 
   // Low half of the lane sum
   always_ff @(posedge clk) begin
@@ -201,11 +216,13 @@ module fj_rate_hist
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state_q        <= S_IDLE;
-      sum_step_q     <= 1'b0;
-      read_pending_q <= 1'b0;
+      state_q         <= S_IDLE;
+      sum_step_q      <= 1'b0;
+      read_pending_q  <= 1'b0;
+      remaining_top_q <= 1'b0;
     end else begin
-      read_pending_q <= state_q == S_READ;
+      read_pending_q  <= state_q == S_READ;
+      remaining_top_q <= read_pending_q;
       case (state_q)
         S_IDLE: begin
           if (search) begin
@@ -220,14 +237,15 @@ module fj_rate_hist
             sum_step_q <= 1'b0;
           end
         end
-        S_READ:     state_q <= S_PREFIX;
-        S_PREFIX:   if (!read_pending_q && prefix_step_q == 3'(LaneSteps)) state_q <= S_LANE;
-        S_LANE:     state_q <= S_PICK;
-        S_PICK:     state_q <= S_SUM;
-        S_SUM:      state_q <= S_SUM_HIGH;
-        S_SUM_HIGH: state_q <= S_FOUND;
-        S_FOUND:    state_q <= S_IDLE;
-        default:    state_q <= S_IDLE;
+        S_READ:       state_q <= S_PREFIX;
+        S_PREFIX:     if (!read_pending_q && prefix_step_q == 3'(LaneSteps)) state_q <= S_LANE;
+        S_LANE:       state_q <= S_PICK;
+        S_PICK:       state_q <= S_SUM;
+        S_SUM:        state_q <= S_SUM_MIDDLE;
+        S_SUM_MIDDLE: state_q <= S_SUM_TOP;
+        S_SUM_TOP:    state_q <= S_FOUND;
+        S_FOUND:      state_q <= S_IDLE;
+        default:      state_q <= S_IDLE;
       endcase
     end
   end
@@ -249,15 +267,22 @@ module fj_rate_hist
     end
   end
 
-  // What is left of the allotment below the cut group, the low half in the
-  // read cycle and the high half with its borrow in the next
+  // What is left of the allotment below the cut group, in three parts from
+  // the read cycle on, each with the borrow of the one below. The prefix
+  // sums take far longer, so it is ready before the lane compares.
+  assign remaining_middle = (ThirdW + 1)'(allotment[TopLsb-1:ThirdW]) -
+      (ThirdW + 1)'(above_group_q[TopLsb-1:ThirdW]) - (ThirdW + 1)'(remaining_borrow_q);
+
   always_ff @(posedge clk) begin
     if (state_q == S_READ) begin
-      {remaining_borrow_q, remaining_q[LowW-1:0]} <= (LowW + 1)'(allotment[LowW-1:0]) -
-          (LowW + 1)'(above_group_q[LowW-1:0]);
+      {remaining_borrow_q, remaining_q[ThirdW-1:0]} <= (ThirdW + 1)'(allotment[ThirdW-1:0]) -
+          (ThirdW + 1)'(above_group_q[ThirdW-1:0]);
     end else if (read_pending_q) begin
-      remaining_q[AllotW-1:LowW] <= allotment[AllotW-1:LowW] -
-          (AllotW - LowW)'(above_group_q[CostW-1:LowW]) - (AllotW - LowW)'(remaining_borrow_q);
+      remaining_q[TopLsb-1:ThirdW] <= remaining_middle[ThirdW-1:0];
+      remaining_borrow_q           <= remaining_middle[ThirdW];
+    end else if (remaining_top_q) begin
+      remaining_q[AllotW-1:TopLsb] <= allotment[AllotW-1:TopLsb] -
+          (AllotW - TopLsb)'(above_group_q[CostW-1:TopLsb]) - (AllotW - TopLsb)'(remaining_borrow_q);
     end
   end
 
@@ -304,7 +329,7 @@ module fj_rate_hist
   end
 
   // The highest lane whose suffix passes what is left of the allotment: the
-  // compares, then the pick, then the cost above the cut bin in two halves
+  // compares, then the pick, then the cost above the cut bin in three parts
   always_ff @(posedge clk) begin
     if (state_q == S_LANE) begin
       for (int unsigned k = 0; k < BinLanes; k++) begin
@@ -328,14 +353,21 @@ module fj_rate_hist
     end
     if (state_q == S_SUM) begin
       cut_bin <= {cut_group_q, lane_hit_q};
-      {above_carry_q, above[LowW-1:0]} <= (LowW + 1)'(above_group_q[LowW-1:0]) +
-          (LowW + 1)'(lane_above_q[LowW-1:0]);
+      {above_carry_q, above[ThirdW-1:0]} <= (ThirdW + 1)'(above_group_q[ThirdW-1:0]) +
+          (ThirdW + 1)'(lane_above_q[ThirdW-1:0]);
     end
-    if (state_q == S_SUM_HIGH) begin
-      above[CostW-1:LowW] <= above_group_q[CostW-1:LowW] + lane_above_q[CostW-1:LowW] +
-          HighW'(above_carry_q);
+    if (state_q == S_SUM_MIDDLE) begin
+      above[TopLsb-1:ThirdW] <= above_middle[ThirdW-1:0];
+      above_carry_q          <= above_middle[ThirdW];
+    end
+    if (state_q == S_SUM_TOP) begin
+      above[CostW-1:TopLsb] <= above_group_q[CostW-1:TopLsb] + lane_above_q[CostW-1:TopLsb] +
+          (CostW - TopLsb)'(above_carry_q);
     end
   end
+
+  assign above_middle = (ThirdW + 1)'(above_group_q[TopLsb-1:ThirdW]) +
+      (ThirdW + 1)'(lane_above_q[TopLsb-1:ThirdW]) + (ThirdW + 1)'(above_carry_q);
 
   assign found = state_q == S_FOUND;
 

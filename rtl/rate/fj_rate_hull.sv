@@ -39,9 +39,11 @@ module fj_rate_hull
     output logic       [LenSumW-1:0] info_length
 );
 
-  localparam int unsigned TestDepth = 8;
+  localparam int unsigned TestDepth = 11;
   localparam int unsigned SameDepth = TestDepth - 1;
   localparam int unsigned HalfDistW = DistSumW / 2;
+  localparam int unsigned ThirdDistW = 21;
+  localparam int unsigned TopDistW = DistSumW - 2 * ThirdDistW;
 
   typedef enum logic [1:0] {
     H_ACCUM,
@@ -55,30 +57,39 @@ module fj_rate_hull
   // Points and stack
   // Sized to the index range; entry 0 holds the origin P(0) and the bottom
   // of the stack
-  logic        [    LenSumW-1:0] length_point    [2**PointW];
-  logic signed [   DistSumW-1:0] dist_point      [2**PointW];
-  logic        [     PointW-1:0] stack           [2**PointW];
+  logic        [    LenSumW-1:0] length_point   [2**PointW];
+  logic signed [   DistSumW-1:0] dist_point     [2**PointW];
+  logic        [     PointW-1:0] stack          [2**PointW];
   logic        [      PassW-1:0] count_q;
   logic        [    LenSumW-1:0] length_run_q;
-  logic        [  HalfDistW-1:0] dist_low_run_q;
-  logic        [  HalfDistW-1:0] dist_high_run_q;
+  logic        [ ThirdDistW-1:0] dist_low_run_q;
+  logic        [ ThirdDistW-1:0] dist_mid_run_q;
+  logic        [   TopDistW-1:0] dist_top_run_q;
   logic        [PassLengthW-1:0] length_or_q;
   logic        [     PointW-1:0] sp_q;
   logic        [     PointW-1:0] next_q;
 
-  // Point intake: the shifted distortion, then the low half of the running
-  // sum, then the high half with the carry of the low one
+  // Point intake: the shifted distortion, then the running sum in three
+  // parts over three cycles, each with the carry of the part below
   logic                          take;
   logic                          add_valid_q;
   logic        [PassLengthW-1:0] add_length_q;
   logic signed [   DistSumW-1:0] add_dist_q;
   logic                          low_valid_q;
   logic        [    LenSumW-1:0] low_length_q;
-  logic        [  HalfDistW-1:0] low_dist_q;
-  logic        [  HalfDistW-1:0] low_high_q;
+  logic        [ ThirdDistW-1:0] low_dist_q;
+  logic        [ ThirdDistW-1:0] low_mid_q;
+  logic        [   TopDistW-1:0] low_top_q;
   logic                          low_carry_q;
-  logic        [    HalfDistW:0] low_sum;
-  logic        [  HalfDistW-1:0] high_sum;
+  logic        [   ThirdDistW:0] low_sum;
+  logic                          mid_valid_q;
+  logic        [    LenSumW-1:0] mid_length_q;
+  logic        [ ThirdDistW-1:0] mid_low_q;
+  logic        [ ThirdDistW-1:0] mid_dist_q;
+  logic        [   TopDistW-1:0] mid_top_q;
+  logic                          mid_carry_q;
+  logic        [   ThirdDistW:0] mid_sum;
+  logic        [   TopDistW-1:0] top_sum;
 
   assign item_ready = state_q == H_ACCUM;
   assign take = item_valid && item_ready;
@@ -89,9 +100,11 @@ module fj_rate_hull
     if (!rst_n) begin
       add_valid_q <= 1'b0;
       low_valid_q <= 1'b0;
+      mid_valid_q <= 1'b0;
     end else begin
       add_valid_q <= take && !item.block_end;
       low_valid_q <= add_valid_q;
+      mid_valid_q <= low_valid_q;
     end
   end
 
@@ -102,15 +115,24 @@ module fj_rate_hull
     end
   end
 
-  assign low_sum  = {1'b0, dist_low_run_q} + {1'b0, add_dist_q[HalfDistW-1:0]};
-  assign high_sum = dist_high_run_q + low_high_q + HalfDistW'(low_carry_q);
+  assign low_sum = {1'b0, dist_low_run_q} + {1'b0, add_dist_q[ThirdDistW-1:0]};
+  assign mid_sum = {1'b0, dist_mid_run_q} + {1'b0, low_mid_q} + (ThirdDistW + 1)'(low_carry_q);
+  assign top_sum = dist_top_run_q + mid_top_q + TopDistW'(mid_carry_q);
 
   always_ff @(posedge clk) begin
     if (add_valid_q) begin
       low_length_q <= length_run_q + LenSumW'(add_length_q);
-      low_dist_q   <= low_sum[HalfDistW-1:0];
-      low_high_q   <= add_dist_q[DistSumW-1:HalfDistW];
-      low_carry_q  <= low_sum[HalfDistW];
+      low_dist_q   <= low_sum[ThirdDistW-1:0];
+      low_carry_q  <= low_sum[ThirdDistW];
+      low_mid_q    <= add_dist_q[2*ThirdDistW-1:ThirdDistW];
+      low_top_q    <= add_dist_q[DistSumW-1:2*ThirdDistW];
+    end
+    if (low_valid_q) begin
+      mid_length_q <= low_length_q;
+      mid_low_q    <= low_dist_q;
+      mid_dist_q   <= mid_sum[ThirdDistW-1:0];
+      mid_carry_q  <= mid_sum[ThirdDistW];
+      mid_top_q    <= low_top_q;
     end
   end
 
@@ -257,7 +279,7 @@ module fj_rate_hull
       case (state_q)
         H_ACCUM: if (take && item.block_end) state_q <= H_RESOLVE;
         H_RESOLVE: begin
-          if (!add_valid_q && !low_valid_q && PassW'(next_q) > count_q && tests_idle && !issue && walk_allow) begin
+          if (!add_valid_q && !low_valid_q && !mid_valid_q && PassW'(next_q) > count_q && tests_idle && !issue && walk_allow) begin
             state_q      <= H_WALK;
             walk_index_q <= PointW'(1);
             walk_gap_q   <= 1'b0;
@@ -282,7 +304,8 @@ module fj_rate_hull
       count_q         <= '0;
       length_run_q    <= '0;
       dist_low_run_q  <= '0;
-      dist_high_run_q <= '0;
+      dist_mid_run_q  <= '0;
+      dist_top_run_q  <= '0;
       length_or_q     <= '0;
       sp_q            <= '0;
       next_q          <= PointW'(1);
@@ -292,14 +315,15 @@ module fj_rate_hull
     end else begin
       if (add_valid_q) begin
         length_run_q   <= length_run_q + LenSumW'(add_length_q);
-        dist_low_run_q <= low_sum[HalfDistW-1:0];
+        dist_low_run_q <= low_sum[ThirdDistW-1:0];
         length_or_q    <= length_or_q | add_length_q;
       end
-      if (low_valid_q) begin
+      if (low_valid_q) dist_mid_run_q <= mid_sum[ThirdDistW-1:0];
+      if (mid_valid_q) begin
         count_q                             <= count_q + 1'b1;
-        dist_high_run_q                     <= high_sum;
-        length_point[PointW'(count_q)+1'b1] <= low_length_q;
-        dist_point[PointW'(count_q)+1'b1]   <= {high_sum, low_dist_q};
+        dist_top_run_q                      <= top_sum;
+        length_point[PointW'(count_q)+1'b1] <= mid_length_q;
+        dist_point[PointW'(count_q)+1'b1]   <= {top_sum, mid_dist_q, mid_low_q};
       end
       if (pop) begin
         sp_q   <= test_sp_q[TestDepth-1] - 1'b1;
@@ -389,11 +413,22 @@ module fj_rate_hull
     )) + (walk_first_q[0] == '0 ? first_units : '0);
   end
 
-  // Walk stage 3: high half of the gain with the borrow, and the cost
+  // Walk stage 3: high half of the gain with the borrow, and the low part
+  // of the cost (seven bytes of length and the header bits, in units)
+  localparam int unsigned CostPartW = 13;
+
   logic signed [  HalfDistW:0] gain_high_q;
   logic        [HalfDistW-1:0] gain_low_part_q;
-  logic        [    CostW-1:0] cost_q;
+  logic        [CostPartW-1:0] spent_inverse;
+  logic        [CostPartW+1:0] cost_low;
+  logic        [CostPartW-1:0] cost_low_q;
+  logic        [          1:0] cost_carry_q;
   logic        [  LenSumW-1:0] spent_part_q;
+
+  // Seven times the length is eight times it plus its inverse plus one
+  assign spent_inverse = ~spent_q[CostPartW-1:0];
+  assign cost_low = (CostPartW + 2)'({spent_q[CostPartW-4:0], 3'b000}) +
+      (CostPartW + 2)'(spent_inverse) + (CostPartW + 2)'(header_q) + 1'b1;
 
   always_ff @(posedge clk) begin
     gain_high_q <= $signed(
@@ -402,24 +437,29 @@ module fj_rate_hull
         {gain_da_high_q[HalfDistW-1], gain_da_high_q}
     ) - (HalfDistW + 1)'(gain_low_q[HalfDistW]);
     gain_low_part_q <= gain_low_q[HalfDistW-1:0];
-    cost_q <= CostW'(spent_q) * CostW'(UnitsPerByte) + CostW'(header_q);
+    cost_low_q <= cost_low[CostPartW-1:0];
+    cost_carry_q <= cost_low[CostPartW+1:CostPartW];
     spent_part_q <= spent_q;
   end
 
-  // Walk stage 4: top bits and mantissas of the gain and the length
-  logic [ DistSumW:0] gain;
-  logic [        5:0] gain_top;
-  logic [        4:0] gain_mantissa;
-  logic [        4:0] spent_top;
-  logic [        4:0] spent_mantissa;
-  logic [LenSumW-1:0] spent_floor;
-  logic               gain_positive;
-  logic [        5:0] gain_top_q;
-  logic [        4:0] gain_mantissa_q;
-  logic [        4:0] spent_top_q;
-  logic [        4:0] spent_mantissa_q;
-  logic               gain_positive_q;
-  logic [  CostW-1:0] cost_part_q;
+  // Walk stage 4: top bits of the gain and the length, and the high part of
+  // the cost
+  logic [   DistSumW:0] gain;
+  logic [          5:0] gain_top;
+  logic [          4:0] spent_top;
+  logic [  LenSumW-1:0] spent_floor;
+  logic                 gain_positive;
+  logic [ DistSumW-1:0] gain_q;
+  logic [  LenSumW-1:0] spent_floor_q;
+  logic [          5:0] gain_top_q;
+  logic [          4:0] spent_top_q;
+  logic [          5:0] gain_right_q;
+  logic [          5:0] gain_left_q;
+  logic [          4:0] spent_right_q;
+  logic [          4:0] spent_left_q;
+  logic                 gain_positive_q;
+  logic [CostPartW-1:0] cost_high;
+  logic [    CostW-1:0] cost_q;
 
   assign gain          = {gain_high_q, gain_low_part_q};
   assign gain_positive = !gain_high_q[HalfDistW] && gain != '0;
@@ -436,40 +476,65 @@ module fj_rate_hull
     end
   end
 
-  assign gain_mantissa = gain_top >= 6'd5 ? 5'(gain[DistSumW-1:0] >> (gain_top - 6'd5)) :
-      5'(gain[DistSumW-1:0] << (6'd5 - gain_top));
-  assign spent_mantissa = spent_top >= 5'd5 ? 5'(spent_floor >> (spent_top - 5'd5)) :
-      5'(spent_floor << (5'd5 - spent_top));
+  assign cost_high = CostPartW'(spent_part_q[LenSumW-1:CostPartW-3]) +
+      ~CostPartW'(spent_part_q[LenSumW-1:CostPartW]) + CostPartW'(cost_carry_q);
 
   always_ff @(posedge clk) begin
-    gain_top_q       <= gain_top;
-    gain_mantissa_q  <= gain_mantissa;
-    spent_top_q      <= spent_top;
-    spent_mantissa_q <= spent_mantissa;
-    gain_positive_q  <= gain_positive;
-    cost_part_q      <= cost_q;
+    gain_q          <= gain[DistSumW-1:0];
+    spent_floor_q   <= spent_floor;
+    gain_top_q      <= gain_top;
+    spent_top_q     <= spent_top;
+    gain_right_q    <= gain_top >= 6'd5 ? gain_top - 6'd5 : '0;
+    gain_left_q     <= gain_top >= 6'd5 ? '0 : 6'd5 - gain_top;
+    spent_right_q   <= spent_top >= 5'd5 ? spent_top - 5'd5 : '0;
+    spent_left_q    <= spent_top >= 5'd5 ? '0 : 5'd5 - spent_top;
+    gain_positive_q <= gain_positive;
+    cost_q          <= CostW'({cost_high, cost_low_q});
   end
 
-  // Walk stage 5: slope in the log2 domain; the table entry is below 256, so
+  // Walk stage 5: mantissas of the gain and the length
+  logic [      4:0] gain_mantissa;
+  logic [      4:0] spent_mantissa;
+  logic [      5:0] gain_top_part_q;
+  logic [      4:0] gain_mantissa_q;
+  logic [      4:0] spent_top_part_q;
+  logic [      4:0] spent_mantissa_q;
+  logic             gain_positive_part_q;
+  logic [CostW-1:0] cost_part_q;
+
+  // One of the two shifts is zero
+  assign gain_mantissa  = 5'((gain_q >> gain_right_q) << gain_left_q);
+  assign spent_mantissa = 5'((spent_floor_q >> spent_right_q) << spent_left_q);
+
+  always_ff @(posedge clk) begin
+    gain_top_part_q      <= gain_top_q;
+    gain_mantissa_q      <= gain_mantissa;
+    spent_top_part_q     <= spent_top_q;
+    spent_mantissa_q     <= spent_mantissa;
+    gain_positive_part_q <= gain_positive_q;
+    cost_part_q          <= cost_q;
+  end
+
+  // Walk stage 6: slope in the log2 domain; the table entry is below 256, so
   // L(x) is the top bit position and the entry side by side
   logic signed [SlopeW-1:0] slope;
   logic signed [SlopeW-1:0] slope_q;
   logic                     positive_last_q;
   logic        [ CostW-1:0] cost_last_q;
 
-  assign slope = gain_positive_q ? $signed(
-      {2'b00, gain_top_q, log2_table(gain_mantissa_q)}
+  assign slope = gain_positive_part_q ? $signed(
+      {2'b00, gain_top_part_q, log2_table(gain_mantissa_q)}
   ) - $signed(
-      {3'b000, spent_top_q, log2_table(spent_mantissa_q)}
+      {3'b000, spent_top_part_q, log2_table(spent_mantissa_q)}
   ) : LowestSlope;
 
   always_ff @(posedge clk) begin
     slope_q         <= slope;
-    positive_last_q <= gain_positive_q;
+    positive_last_q <= gain_positive_part_q;
     cost_last_q     <= cost_part_q;
   end
 
-  // Walk stage 6: the subband weight, held within the slope range, which
+  // Walk stage 7: the subband weight, held within the slope range, which
   // keeps the lowest slope for a gain below 1
   logic signed [  SlopeW:0] weighted;
   logic signed [SlopeW-1:0] weighted_q;
@@ -485,7 +550,7 @@ module fj_rate_hull
     cost_weighted_q <= cost_last_q;
   end
 
-  // Walk stage 7: the bin, never above the bin of the block's previous group
+  // Walk stage 8: the bin, never above the bin of the block's previous group
   logic [BinW-1:0] bin;
   logic [BinW-1:0] bin_q;
 

@@ -16,7 +16,7 @@ package fj_rate_pkg;
   // Hull engines working on consecutive blocks, and the stages of a walk
   localparam int unsigned NumHulls = 8;
   localparam int unsigned HullW = $clog2(NumHulls);
-  localparam int unsigned WalkDepth = 7;
+  localparam int unsigned WalkDepth = 8;
 
   // Log2 domain and slope bins
   localparam int unsigned SlopeW = 16;

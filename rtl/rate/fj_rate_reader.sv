@@ -49,6 +49,21 @@ module fj_rate_reader
     logic                  error;
   } header_entry_t;
 
+  // Pass-read addresses of the header at the head: the record address plus
+  // the pass offset, and plus one burst more for the second read, each as a
+  // low part with its carry into the high part of the record address, and
+  // that high part plus one
+  localparam int unsigned BaseLowW = 12;
+  localparam int unsigned BaseHighW = AxiAddrW - BaseLowW;
+
+  typedef struct packed {
+    logic [BaseLowW-1:0]  first_low;
+    logic                 first_carry;
+    logic [BaseLowW-1:0]  second_low;
+    logic                 second_carry;
+    logic [BaseHighW-1:0] high_next;
+  } pass_base_t;
+
   typedef struct packed {
     rate_block_t       block;
     logic [PassW-1:0]  passes;
@@ -71,15 +86,23 @@ module fj_rate_reader
   logic                                      issue_pass;
   logic          [          HeaderSlotW-1:0] header_used_q;
   logic          [            PassBeatW-1:0] pass_free_q;
+  // A beat leaving the pass buffer frees its room a cycle later, which keeps
+  // the read mux of the block queue out of the room count
+  logic                                      beat_pop_q;
   logic                                      r_ready_q;
 
   // Queues
   rate_block_t                               pending_out;
   logic                                      header_in_valid;
   header_entry_t                             header_in;
+  logic                                      header_head_valid;
+  logic                                      header_head_ready;
+  header_entry_t                             header_head;
   logic                                      header_out_valid;
   logic                                      header_out_ready;
   header_entry_t                             header_out;
+  pass_base_t                                base_in;
+  pass_base_t                                base_out;
   logic                                      queue_in_valid;
   logic                                      queue_in_ready;
   queue_entry_t                              queue_in;
@@ -170,21 +193,32 @@ module fj_rate_reader
       second_q      <= 1'b0;
       header_used_q <= '0;
       pass_free_q   <= PassBeatW'(PassBeats);
+      beat_pop_q    <= 1'b0;
       r_ready_q     <= 1'b0;
     end else begin
       r_ready_q <= 1'b1;
       if (ar_free) ar_valid_q <= issue_header || issue_pass;
       if (issue_pass) second_q <= !burst_final;
       header_used_q <= header_used_q + HeaderSlotW'(issue_header) - HeaderSlotW'(header_out_ready);
+      beat_pop_q <= beat_out_valid && beat_out_ready;
       pass_free_q <= pass_free_q - (issue_pass ? PassBeatW'(burst_beats) : '0) +
-          PassBeatW'(beat_out_valid && beat_out_ready);
+          PassBeatW'(beat_pop_q);
     end
   end
 
   always_ff @(posedge clk) begin
     if (issue_pass) begin
-      ar_addr_q <= header_out.block.record_addr + addr_t'(RecordPassOffset) +
-          (second_q ? addr_t'(AxiMaxBeats * BeatBytes) : '0);
+      if (second_q) begin
+        ar_addr_q <= {
+          base_out.second_carry ? base_out.high_next : header_out.block.record_addr[AxiAddrW-1:BaseLowW],
+          base_out.second_low
+        };
+      end else begin
+        ar_addr_q <= {
+          base_out.first_carry ? base_out.high_next : header_out.block.record_addr[AxiAddrW-1:BaseLowW],
+          base_out.first_low
+        };
+      end
       ar_len_q <= MemLenW'(burst_beats - 1'b1);
     end else if (issue_header) begin
       ar_addr_q <= block.record_addr;
@@ -266,13 +300,39 @@ module fj_rate_reader
       .in_valid   (header_in_valid),
       .in_ready   (headers_in_ready),
       .in_data    (header_in),
-      .out_valid  (header_out_valid),
-      .out_ready  (header_out_ready),
-      .out_data   (header_out),
+      .out_valid  (header_head_valid),
+      .out_ready  (header_head_ready),
+      .out_data   (header_head),
       .count      (headers_count),
       .full       (headers_full),
       .empty      (headers_empty),
       .almost_full(headers_almost_full)
+  );
+
+  // The header at the head is taken into a register with the low parts of
+  // its pass-read addresses, so the pass-read issue does not start behind
+  // the queue's read mux or a 32-bit add. The slot count still covers the
+  // register, which only adds room.
+  always_comb begin
+    {base_in.first_carry, base_in.first_low} = (BaseLowW + 1)'(
+        header_head.block.record_addr[BaseLowW-1:0]) + (BaseLowW + 1)'(RecordPassOffset);
+    {base_in.second_carry, base_in.second_low} = (BaseLowW + 1)'(
+        header_head.block.record_addr[BaseLowW-1:0]) +
+        (BaseLowW + 1)'(RecordPassOffset + AxiMaxBeats * BeatBytes);
+    base_in.high_next = header_head.block.record_addr[AxiAddrW-1:BaseLowW] + 1'b1;
+  end
+
+  fj_pipe #(
+      .WIDTH($bits(header_entry_t) + $bits(pass_base_t))
+  ) u_header_head (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (header_head_valid),
+      .in_ready (header_head_ready),
+      .in_data  ({header_head, base_in}),
+      .out_valid(header_out_valid),
+      .out_ready(header_out_ready),
+      .out_data ({header_out, base_out})
   );
 
   fj_fifo #(

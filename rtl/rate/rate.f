@@ -1,4 +1,5 @@
 rtl/rate/fj_rate_pkg.sv
+rtl/rate/fj_rate_sum.sv
 rtl/rate/fj_rate_geometry.sv
 rtl/rate/fj_rate_reader.sv
 rtl/rate/fj_rate_cross.sv
