@@ -31,12 +31,16 @@ module fj_mem_issue
   localparam int unsigned PageBytes = 4096;
   localparam int unsigned PageBeatW = $clog2(PageBytes / BeatBytes);
   localparam int unsigned CountW = $clog2(MAX_OUTSTANDING + 1);
+  localparam int unsigned PageW = BeatAddrW - PageBeatW;
+  localparam int unsigned PageLowW = PageW / 2;
 
   logic                 req_valid_q;
   logic [   AxiIdW-1:0] req_id_q;
   logic [BeatAddrW-1:0] req_addr_q;
   logic [  MemLenW-1:0] req_len_q;
   logic                 req_split_q;
+  logic [ PageLowW-1:0] next_page_low_q;
+  logic                 page_low_wraps_q;
   logic [  MemLenW-1:0] in_low_beat;
   logic [    MemLenW:0] in_low_end;
   logic                 in_crosses;
@@ -70,15 +74,23 @@ module fj_mem_issue
 
   // Request register
   // After the first piece of a split the register becomes the second piece,
-  // which starts the next page and carries the remaining beats.
+  // which starts the next page and carries the remaining beats. The page
+  // number's low half is incremented at load and the carry into the high
+  // half applied at the split, so no stage holds the whole page increment.
   always_ff @(posedge clk) begin
     if (load) begin
-      req_id_q   <= in_id;
-      req_addr_q <= in_addr;
-      req_len_q  <= in_len;
+      req_id_q         <= in_id;
+      req_addr_q       <= in_addr;
+      req_len_q        <= in_len;
+      next_page_low_q  <= in_addr[PageBeatW+:PageLowW] + 1'b1;
+      page_low_wraps_q <= &in_addr[PageBeatW+:PageLowW];
     end else if (issue && req_split_q) begin
-      req_addr_q <= {req_addr_q[BeatAddrW-1:PageBeatW] + 1'b1, PageBeatW'(0)};
-      req_len_q  <= req_addr_q[MemLenW-1:0] + req_len_q;
+      req_addr_q <= {
+        req_addr_q[BeatAddrW-1:PageBeatW+PageLowW] + (PageW - PageLowW)'(page_low_wraps_q),
+        next_page_low_q,
+        PageBeatW'(0)
+      };
+      req_len_q <= req_addr_q[MemLenW-1:0] + req_len_q;
     end
   end
 
