@@ -136,6 +136,12 @@ module fj_sched
   logic                                                  release_b_valid;
   channel_t                                              release_b_channel;
   addr_t                                                 release_b_amount;
+  logic                                                  release_a_valid_q;
+  channel_t                                              release_a_channel_q;
+  addr_t                                                 release_a_amount_q;
+  logic                                                  release_b_valid_q;
+  channel_t                                              release_b_channel_q;
+  addr_t                                                 release_b_amount_q;
   tile_cmd_t                                             tile_data;
   // Coefficient space goes back in order, so only the channel is needed
   /* verilator lint_off UNUSEDSIGNAL */
@@ -374,12 +380,12 @@ module fj_sched
       .reserve_amount   (reserve_amount),
       .readback_valid   (readback_done.valid),
       .readback_channel (readback_tile.channel),
-      .release_a_valid  (release_a_valid),
-      .release_a_channel(release_a_channel),
-      .release_a_amount (release_a_amount),
-      .release_b_valid  (release_b_valid),
-      .release_b_channel(release_b_channel),
-      .release_b_amount (release_b_amount)
+      .release_a_valid  (release_a_valid_q),
+      .release_a_channel(release_a_channel_q),
+      .release_a_amount (release_a_amount_q),
+      .release_b_valid  (release_b_valid_q),
+      .release_b_channel(release_b_channel_q),
+      .release_b_amount (release_b_amount_q)
   );
 
   assign tile_out.data = tile_data;
@@ -527,6 +533,26 @@ module fj_sched
       !(release_a_valid && written_frame == done_frame);
   assign release_b_channel = done_frame[FrameW-1:ContextW];
   assign release_b_amount = coded_amount_q[done_frame];
+
+  // Coded space is given back a cycle after the report, which keeps the
+  // report's lookups out of the ring's used-space sum. Holding space a cycle
+  // longer only delays a later admission.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      release_a_valid_q <= 1'b0;
+      release_b_valid_q <= 1'b0;
+    end else begin
+      release_a_valid_q <= release_a_valid;
+      release_b_valid_q <= release_b_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    release_a_channel_q <= release_a_channel;
+    release_a_amount_q  <= release_a_amount;
+    release_b_channel_q <= release_b_channel;
+    release_b_amount_q  <= release_b_amount;
+  end
 
   // -------------------------------------------------------------------------
   // Frame context state
