@@ -669,8 +669,9 @@ class Bench : public fj::Agent {
   void commit_events(const fj::Tick& tick) {
     (void)tick;
     if (!top_.event_valid) return;
+    // event_t packs the channel, the frame context (one bit) and seven event bits
     const uint32_t data = top_.event_data;
-    const int channel = static_cast<int>((data >> 7) & 7);
+    const int channel = static_cast<int>((data >> 8) & 7);
     const uint32_t events = data & 0x7f;
     if ((events >> kEventCoderOverflow) & 1) overflow_events_[channel]++;
     if (events & ~(1u << kEventCoderOverflow))
