@@ -151,8 +151,6 @@ module fj_top_cover
   cover property (@(posedge clk) disable iff (!rst_n) ring_drop);
   c_clip :
   cover property (@(posedge clk) disable iff (!rst_n) decision_fire && decision.clip);
-  c_coder_overflow :
-  cover property (@(posedge clk) disable iff (!rst_n) decision_fire && decision.coder_overflow);
   c_tile_parts :
   cover property (@(posedge clk) disable iff (!rst_n) chunk_fire && chunk.chunk == CHUNK_PART_START);
 

@@ -29,6 +29,46 @@ bind fj_top fj_perf_monitor u_perf_monitor (
     .job_ready({
       job[5].ready, job[4].ready, job[3].ready, job[2].ready, job[1].ready, job[0].ready
     }),
+    .job_channel({
+      job[5].data.channel,
+      job[4].data.channel,
+      job[3].data.channel,
+      job[2].data.channel,
+      job[1].data.channel,
+      job[0].data.channel
+    }),
+    .job_last({
+      job[5].data.last_job,
+      job[4].data.last_job,
+      job[3].data.last_job,
+      job[2].data.last_job,
+      job[1].data.last_job,
+      job[0].data.last_job
+    }),
+    .job_work({
+      job[5].data.work,
+      job[4].data.work,
+      job[3].data.work,
+      job[2].data.work,
+      job[1].data.work,
+      job[0].data.work
+    }),
+    .handoff_valid({
+      coder_sym[5].job_valid,
+      coder_sym[4].job_valid,
+      coder_sym[3].job_valid,
+      coder_sym[2].job_valid,
+      coder_sym[1].job_valid,
+      coder_sym[0].job_valid
+    }),
+    .handoff_ready({
+      coder_sym[5].job_ready,
+      coder_sym[4].job_ready,
+      coder_sym[3].job_ready,
+      coder_sym[2].job_ready,
+      coder_sym[1].job_ready,
+      coder_sym[0].job_ready
+    }),
     .sym_valid({
       coder_sym[5].sym_valid,
       coder_sym[4].sym_valid,
@@ -47,9 +87,11 @@ bind fj_top fj_perf_monitor u_perf_monitor (
     }),
     .alloc_req_valid(alloc.req_valid),
     .alloc_req_ready(alloc.req_ready),
+    .alloc_req_coder(alloc.req_coder),
     .alloc_done_valid(alloc.done_valid),
     .alloc_done_ready(alloc.done_ready),
     .alloc_done_coder(alloc.done_coder),
+    .alloc_done_channel(alloc.done_job.channel),
     .coded_valid(frame_coded.valid),
     .coded_ready(frame_coded.ready),
     .coded_channel(frame_coded.data.channel),

@@ -1,4 +1,4 @@
-// Activity monitor of the top level, bound into fj_top for the throughput runs
+// Activity monitor of the top level, bound into fj_top for the throughput and fairness runs
 //
 // Every unit's cycles are counted as busy, starved (waiting on its input) or blocked (waiting
 // on its output) from the handshakes between the units. Counting starts at the first frame
@@ -37,15 +37,22 @@ module fj_perf_monitor
     input logic                   block_ready_ready,
 
     // coders
-    input logic [NumCoders-1:0]                job_valid,
-    input logic [NumCoders-1:0]                job_ready,
-    input logic [NumCoders-1:0][MaxPasses-1:0] sym_valid,
-    input logic [NumCoders-1:0][MaxPasses-1:0] sym_ready,
-    input logic                                alloc_req_valid,
-    input logic                                alloc_req_ready,
-    input logic                                alloc_done_valid,
-    input logic                                alloc_done_ready,
-    input logic [   CoderW-1:0]                alloc_done_coder,
+    input logic     [NumCoders-1:0]                job_valid,
+    input logic     [NumCoders-1:0]                job_ready,
+    input channel_t [NumCoders-1:0]                job_channel,
+    input logic     [NumCoders-1:0]                job_last,
+    input logic     [NumCoders-1:0][    WorkW-1:0] job_work,
+    input logic     [NumCoders-1:0]                handoff_valid,
+    input logic     [NumCoders-1:0]                handoff_ready,
+    input logic     [NumCoders-1:0][MaxPasses-1:0] sym_valid,
+    input logic     [NumCoders-1:0][MaxPasses-1:0] sym_ready,
+    input logic                                    alloc_req_valid,
+    input logic                                    alloc_req_ready,
+    input logic     [   CoderW-1:0]                alloc_req_coder,
+    input logic                                    alloc_done_valid,
+    input logic                                    alloc_done_ready,
+    input logic     [   CoderW-1:0]                alloc_done_coder,
+    input channel_t                                alloc_done_channel,
 
     // back end
     input logic        coded_valid,
@@ -156,8 +163,33 @@ module fj_perf_monitor
     DecidedSum = CodedSum + NumChannels,
     DoneSum = DecidedSum + NumChannels,
     FrameCount = DoneSum + NumChannels,
-    NumCounters = FrameCount + NumChannels
+    ChannelJobs = FrameCount + NumChannels,
+    ChannelBlocks = ChannelJobs + NumChannels,
+    ChannelWork = ChannelBlocks + NumChannels,
+    ChannelCoderCycles = ChannelWork + NumChannels,
+    ChannelEngineCycles = ChannelCoderCycles + NumChannels,
+    ChannelSymbols = ChannelEngineCycles + NumChannels,
+    SharedEngineCycles = ChannelSymbols + NumChannels,
+    UnownedSymbolCycles,
+    DoneMismatches,
+    NumCounters
   } counter_e;
+
+  // Every finished job goes to the testbench, which takes shares of coder work over windows
+  import "DPI-C" function void fj_perf_job(
+    input int coder,
+    input int channel,
+    input int last_job,
+    input int work,
+    input longint issue_cycle,
+    input longint handoff_cycle,
+    input longint seal_cycle,
+    input longint done_cycle,
+    input longint engine_cycles,
+    input longint symbols,
+    input longint shared_cycles,
+    input int mismatch
+  );
 
   localparam int OutstandingW = 8;
   localparam int MaxAxiReads = 32;
@@ -165,11 +197,30 @@ module fj_perf_monitor
 
   typedef logic [OutstandingW-1:0] outstanding_t;
 
+  // A coder holds two jobs; the spare entries let a miscount show as a mismatch
+  localparam int JobsHeld = 4;
+
   longint unsigned add[NumCounters];
   longint unsigned count_q[NumCounters];
   longint unsigned snapshot_q[NumCounters];
   logic counting_q;
   longint unsigned cycle_q;
+  longint unsigned now_q;
+
+  // jobs held by each coder, by issue order
+  int unsigned job_channel_q[NumCoders][JobsHeld];
+  logic job_last_q[NumCoders][JobsHeld];
+  int unsigned job_work_q[NumCoders][JobsHeld];
+  longint unsigned job_issue_q[NumCoders][JobsHeld];
+  longint unsigned job_handoff_q[NumCoders][JobsHeld];
+  longint unsigned job_seal_q[NumCoders][JobsHeld];
+  longint unsigned job_engine_q[NumCoders][JobsHeld];
+  longint unsigned job_symbols_q[NumCoders][JobsHeld];
+  longint unsigned job_shared_q[NumCoders][JobsHeld];
+  int unsigned issued_q[NumCoders];
+  int unsigned handed_q[NumCoders];
+  int unsigned sealed_q[NumCoders];
+  int unsigned finished_q[NumCoders];
 
   // work held by each stage
   outstanding_t front_tiles_q;
@@ -246,6 +297,98 @@ module fj_perf_monitor
       client_writes_q[i] <= step(
           client_writes_q[i], wr_aw_valid[i] && wr_aw_ready[i], wr_b_valid[i] && wr_b_ready[i]
       );
+    end
+  end
+
+  // Coder work per job. A job is issued at the job port, handed to the MQ engines, sealed when it
+  // asks for coded space and finished at its done report. Symbols taken by the engines count for
+  // the oldest job handed over and not yet sealed; cycles with two such jobs are counted as shared.
+  logic [NumCoders-1:0] symbol_moved;
+  logic [NumCoders-1:0] coder_sealing;
+  logic [NumCoders-1:0] coder_finishing;
+
+  always_comb begin
+    for (int i = 0; i < NumCoders; i++) begin
+      symbol_moved[i] = |(sym_valid[i] & sym_ready[i]);
+      coder_sealing[i] = alloc_req_valid && alloc_req_ready && alloc_req_coder == CoderW'(i);
+      coder_finishing[i] = done_fire && alloc_done_coder == CoderW'(i);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) now_q <= 0;
+    else now_q <= now_q + 1;
+  end
+
+  for (genvar i = 0; i < NumCoders; i++) begin : g_coder_jobs
+    int unsigned handed;
+    int unsigned sealed;
+    int unsigned engine;
+    int unsigned oldest;
+    int unsigned slot;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        issued_q[i]   <= 0;
+        handed_q[i]   <= 0;
+        sealed_q[i]   <= 0;
+        finished_q[i] <= 0;
+      end else begin
+        // issue
+        if (job_valid[i] && job_ready[i]) begin
+          slot = issued_q[i] % JobsHeld;
+          job_channel_q[i][slot] <= int'(job_channel[i]);
+          job_last_q[i][slot] <= job_last[i];
+          job_work_q[i][slot] <= int'(job_work[i]);
+          job_issue_q[i][slot] <= now_q;
+          job_handoff_q[i][slot] <= 0;
+          job_seal_q[i][slot] <= 0;
+          job_engine_q[i][slot] <= 0;
+          job_symbols_q[i][slot] <= 0;
+          job_shared_q[i][slot] <= 0;
+          issued_q[i] <= issued_q[i] + 1;
+        end
+
+        // handoff to the engines; a symbol in the same cycle is already the new job's
+        handed = handed_q[i];
+        if (handoff_valid[i] && handoff_ready[i]) begin
+          job_handoff_q[i][handed%JobsHeld] <= now_q;
+          handed = handed + 1;
+        end
+        handed_q[i] <= handed;
+
+        // engine cycles
+        sealed = sealed_q[i];
+        if (symbol_moved[i] && handed != sealed) begin
+          engine = sealed % JobsHeld;
+          job_engine_q[i][engine] <= job_engine_q[i][engine] + 1;
+          job_symbols_q[i][engine] <= job_symbols_q[i][engine] + longint'($countones(
+              sym_valid[i] & sym_ready[i]
+          ));
+          if (handed - sealed > 1) job_shared_q[i][engine] <= job_shared_q[i][engine] + 1;
+        end
+
+        // seal, or at the done report of a job that never asked for space
+        if (coder_sealing[i] && sealed != handed) begin
+          job_seal_q[i][sealed%JobsHeld] <= now_q;
+          sealed = sealed + 1;
+        end
+        if (coder_finishing[i] && sealed == finished_q[i]) sealed = sealed + 1;
+        sealed_q[i] <= sealed;
+
+        // done report
+        if (coder_finishing[i]) begin
+          oldest = finished_q[i] % JobsHeld;
+          fj_perf_job(i, int'(job_channel_q[i][oldest]), int'(job_last_q[i][oldest]),
+                      int'(job_work_q[i][oldest]), longint'(job_issue_q[i][oldest]),
+                      longint'(job_handoff_q[i][oldest]), longint'(job_seal_q[i][oldest]),
+                      longint'(now_q), longint'(job_engine_q[i][oldest]),
+                      longint'(job_symbols_q[i][oldest]), longint'(job_shared_q[i][oldest]),
+                      int'(finished_q[i] == issued_q[i] ||
+                           job_channel_q[i][oldest] != int'(alloc_done_channel)));
+          finished_q[i] <= finished_q[i] + 1;
+        end
+      end
     end
   end
 
@@ -365,6 +508,27 @@ module fj_perf_monitor
     // which of front end, coders and back end hold work
     add[Phase+int'({ingest_open||dwt_open, any_coder, back_frames_q!=0})] = 1;
 
+    // coder work per channel, counted when the job is done
+    for (int i = 0; i < NumCoders; i++) begin
+      int unsigned oldest;
+      int unsigned channel;
+      oldest  = finished_q[i] % JobsHeld;
+      channel = job_channel_q[i][oldest] % NumChannels;
+      if (coder_finishing[i]) begin
+        add[ChannelJobs+channel] = 1;
+        add[ChannelBlocks+channel] = longint'(job_last_q[i][oldest]);
+        add[ChannelWork+channel] = longint'(job_work_q[i][oldest]);
+        add[ChannelCoderCycles+channel] = now_q - job_issue_q[i][oldest];
+        add[ChannelEngineCycles+channel] = job_engine_q[i][oldest];
+        add[ChannelSymbols+channel] = job_symbols_q[i][oldest];
+        add[SharedEngineCycles] += job_shared_q[i][oldest];
+        add[DoneMismatches] += longint'(finished_q[i] == issued_q[i] ||
+                                        job_channel_q[i][oldest] != int'(alloc_done_channel));
+      end
+      add[UnownedSymbolCycles] += longint'(symbol_moved[i] && handed_q[i] == sealed_q[i] &&
+                                           !(handoff_valid[i] && handoff_ready[i]));
+    end
+
     // channels with a frame in flight
     channels = 0;
     for (int c = 0; c < NumChannels; c++) begin
@@ -408,6 +572,10 @@ module fj_perf_monitor
     return snapshot_q[Window] == 0 ? 0.0 : 100.0 * real'(value) / real'(snapshot_q[Window]);
   endfunction
 
+  function automatic real percent(longint unsigned value, longint unsigned total);
+    return total == 0 ? 0.0 : 100.0 * real'(value) / real'(total);
+  endfunction
+
   function automatic real mean(longint unsigned value, longint unsigned frames);
     return frames == 0 ? 0.0 : real'(value) / real'(frames);
   endfunction
@@ -430,6 +598,10 @@ module fj_perf_monitor
     longint unsigned to_coded;
     longint unsigned to_decided;
     longint unsigned to_done;
+    longint unsigned work_total;
+    longint unsigned coder_total;
+    longint unsigned engine_total;
+    longint unsigned symbol_total;
     string note;
 
     $display("perf window %0d cycles, %0d input samples, %.3f samples per cycle",
@@ -559,6 +731,44 @@ module fj_perf_monitor
             )
         );
     end
+
+    // coder work per channel: estimated work, cycles from issue to done, engine cycles, symbols
+    work_total   = 0;
+    coder_total  = 0;
+    engine_total = 0;
+    symbol_total = 0;
+    for (int c = 0; c < NumChannels; c++) begin
+      work_total += snapshot_q[ChannelWork+c];
+      coder_total += snapshot_q[ChannelCoderCycles+c];
+      engine_total += snapshot_q[ChannelEngineCycles+c];
+      symbol_total += snapshot_q[ChannelSymbols+c];
+    end
+    $display("perf coder work %-9s %6s %6s %7s %8s %8s %8s", "channel", "jobs", "blocks", "work%",
+             "issue%", "engine%", "symbol%");
+    for (int c = 0; c < NumChannels; c++)
+    if (snapshot_q[ChannelJobs+c] != 0)
+      $display(
+          "perf coder work %-9d %6d %6d %7.2f %8.2f %8.2f %8.2f",
+          c,
+          snapshot_q[ChannelJobs+c],
+          snapshot_q[ChannelBlocks+c],
+          percent(
+              snapshot_q[ChannelWork+c], work_total
+          ),
+          percent(
+              snapshot_q[ChannelCoderCycles+c], coder_total
+          ),
+          percent(
+              snapshot_q[ChannelEngineCycles+c], engine_total
+          ),
+          percent(
+              snapshot_q[ChannelSymbols+c], symbol_total
+          )
+      );
+    $display(
+        "perf coder work: %0d engine cycles shared by two jobs, %0d with no job, %0d done reports mismatched",
+        snapshot_q[SharedEngineCycles], snapshot_q[UnownedSymbolCycles],
+        snapshot_q[DoneMismatches]);
 
     if (front_tiles_q != 0 || dwt_tiles_q != 0 || rate_frames_q != 0 || t2_frames_q != 0 ||
         back_frames_q != 0)

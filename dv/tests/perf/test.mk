@@ -1,8 +1,9 @@
-# Whole-block throughput on fj_top with the activity monitor bound in: four equal-weight channels
-# and one channel alone, 5/3 and 9/7 frames at 10:1, every codestream against the encoder model.
-# Each run prints the throughput line and the monitor's table of busy, starved and blocked cycles.
+# Whole-block throughput and coder shares on fj_top with the activity monitor bound in: four
+# equal-weight channels and one channel alone, 5/3 and 9/7 frames at 10:1, every codestream against
+# the encoder model, and the fairness load. Each run prints the monitor's table of busy, starved
+# and blocked cycles and of coder work per channel.
 # Deferred, because dv/tests/top/test.mk, which sets TOP_BENCH_CPP, is read after this file
-PERF_CPP = dv/tests/perf/perf.cpp $(TOP_BENCH_CPP)
+PERF_CPP = dv/tests/perf/perf.cpp dv/tests/perf/perf_jobs.cpp $(TOP_BENCH_CPP)
 PERF_ARGS := +frames=dv/tests/cases/frames
 
 # 5/3 frames with RCT on four channels
@@ -51,3 +52,15 @@ perf_lossy1_CYCLES     := 20000000
 perf_lossy1_ARGS       := $(PERF_ARGS)
 perf_lossy1_SIMULATORS := verilator
 perf_lossy1_OUTSIDE_CI := 1
+
+# Weights 1:1:2:2:4:4:8:8 on the load of multi_fairness; every channel's share of the coder engine
+# cycles over every 256-block window while all are backlogged, held to 5% of its weight share
+TESTS += perf_fairness
+perf_fairness_TOP        := fj_top
+perf_fairness_F          := dv/tests/perf/tb.f
+perf_fairness_CPP        = dv/tests/perf/perf_fairness.cpp dv/tests/perf/perf_jobs.cpp $(TOP_BENCH_CPP)
+perf_fairness_SEEDS      := 1
+perf_fairness_CYCLES     := 20000000
+perf_fairness_ARGS       := $(PERF_ARGS)
+perf_fairness_SIMULATORS := verilator
+perf_fairness_OUTSIDE_CI := 1

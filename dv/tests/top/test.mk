@@ -32,7 +32,9 @@ top_corners_SIMULATORS := verilator
 top_corners_OUTSIDE_CI := 1
 
 # One small frame, a reset with a frame in flight, accesses in the first cycle after it, and
-# the frame again, in every simulator
+# the frame again, in every simulator. The Verilator run adds small crops: SLVERR, BUDGET, a ring that
+# fills mid-tile, AXI errors on a pixel read and a codestream write, 4:2:2 in tile-parts and RCT at
+# an odd origin.
 TESTS += top_short
 top_short_TOP      := fj_top
 top_short_F        := dv/tests/top/tb.f

@@ -46,6 +46,100 @@ void short_case(Context& t) {
   bench.run_one(bench.prepare("checker_96x64_gray8", lossless_config(frame, 5, true), "after reset"));
 }
 
+// A crop of a test frame from its first sample, as one tile unless tiles are given
+model::EncoderConfig crop_config(const model::Frame& frame, unsigned levels, bool block32, unsigned width,
+                                 unsigned height, unsigned tile_width = 0, unsigned tile_height = 0) {
+  model::EncoderConfig config = lossless_config(frame, levels, block32);
+  config.set_frame(width, height);
+  config.set_tile(tile_width ? tile_width : width, tile_height ? tile_height : height);
+  return config;
+}
+
+// Outcomes and options the frame of the short case leaves out, on small crops: SLVERR, BUDGET, a ring
+// that fills mid-tile, AXI errors on a pixel read and on a codestream write, 4:2:2 with tile-parts,
+// and RCT at an odd image origin. The Verilator run takes them after the short case.
+void short_extras(Context& t) {
+  Bench& bench = t.bench;
+  fj::Sim<Top>& sim = t.sim;
+  const model::Frame& checker = bench.frame("checker_96x64_gray8");
+  const model::Frame& rgb = bench.frame("testsrc2_96x64_rgb8");
+
+  // a pop of the empty completion queue is refused and changes nothing
+  if (!bench.failed()) {
+    const uint32_t status = bench.read(channel_register(kChannel, FJ_CH_STATUS));
+    bench.write(channel_register(kChannel, FJ_COMPL_POP), FJ_COMPL_POP_POP_MASK, fj::kAxiSlvErr);
+    sim.check(bench.read(channel_register(kChannel, FJ_CH_STATUS)) == status, "CH_STATUS moved after a refused pop");
+    sim.check(bench.read(channel_register(kChannel, FJ_COMPL_STATUS)) == 0, "completion queue after a refused pop");
+  }
+
+  // a budget below the headers
+  if (!bench.failed()) {
+    model::EncoderConfig config = crop_config(checker, 2, true, 16, 16);
+    config.set_budget(32);
+    FrameJob job = bench.prepare("checker_96x64_gray8", config, "crop budget below the headers");
+    sim.check(job.expected.status == model::FrameStatus::kBudget, "model: budget 32 should give BUDGET");
+    job.expected_status = kBudget;
+    bench.run_one(job);
+  }
+
+  // two tiles, the ring room ends inside the second
+  if (!bench.failed()) {
+    const model::Frame& life = bench.frame("life_131x77_gray8");
+    FrameJob job = bench.prepare("life_131x77_gray8", crop_config(life, 2, true, 32, 16, 16, 16),
+                                 "crop ring fills mid-tile");
+    const model::EncodedTile& second = job.expected.tiles.at(1);
+    const uint32_t ring = round16(second.packet_offset + second.packet_bytes / 2) + 16;
+    sim.check(round16(job.expected.codestream.size()) >= ring, "ring case: the frame would fit");
+    bench.set_ring(ring);
+    job.expected_status = kRing;
+    bench.run_one(job);
+    sim.check(bench.read(channel_register(kChannel, FJ_OUT_RING_WRPTR)) == 0, "RING drop moved the write pointer");
+    bench.set_ring(kDefaultRing);
+  }
+
+  // SLVERR on a line of the second plane
+  if (!bench.failed()) {
+    FrameJob bad =
+        bench.prepare("testsrc2_96x64_rgb8", crop_config(rgb, 2, false, 16, 16), "crop AXI error on pixels");
+    t.memory.config().errors.push_back(
+        fj::AxiErrorRange{bad.plane_address[1] + 8u * bad.stride[1], 32, fj::kAxiSlvErr, true, false});
+    bad.expected_status = kAxi;
+    bench.run_one(bad);
+    t.memory.config().errors.clear();
+  }
+
+  // DECERR on the codestream writes
+  if (!bench.failed()) {
+    FrameJob lost = bench.prepare("checker_96x64_gray8", crop_config(checker, 2, false, 16, 16),
+                                  "crop AXI error on the codestream");
+    t.memory.config().errors.push_back(fj::AxiErrorRange{kOutBase, kDefaultRing, fj::kAxiDecErr, false, true});
+    lost.expected_status = kAxi;
+    bench.run_one(lost);
+    t.memory.config().errors.clear();
+  }
+
+  // 4:2:2 in two LRCP tile-parts, one for each layer
+  if (!bench.failed()) {
+    const model::Frame& zone = bench.frame("zoneplate_97x65_yuv422_10");
+    model::EncoderConfig config = crop_config(zone, 2, true, 16, 16);
+    config.set_order(0, 2);
+    config.set_tile_parts(true);
+    FrameJob job = bench.prepare("zoneplate_97x65_yuv422_10", config, "crop 4:2:2 LRCP x2 parts");
+    sim.check(job.expected.tile_part_count == 2, "%s: the model writes %" PRId64 " tile-parts", job.label.c_str(),
+              job.expected.tile_part_count);
+    bench.run_one(job);
+  }
+
+  // an image origin at (7, 5), so partial blocks start at odd positions
+  if (!bench.failed()) {
+    model::EncoderConfig config = lossless_config(rgb, 1, true, 24, 16, 7, 5);
+    config.set_frame(24, 16);
+    bench.run_one(bench.prepare("testsrc2_96x64_rgb8", config, "RCT odd origin"));
+    sim.check(bench.read(channel_register(kChannel, FJ_OUT_RING_WRPTR)) == bench.write_pointer(),
+              "write pointer after the frames that followed the drops");
+  }
+}
+
 // Every frame kind and size of the test set, shared out over seeds 1 to 6 by samples, queued back
 // to back. Frame i gets levels (i + seed) mod 6 and alternating block sizes; 4:2:2 frames are coded
 // as their luma plane.
@@ -270,6 +364,7 @@ int main(int argc, char** argv) {
   const std::string test = sim.test();
   if (short_only != 0 || test == "top_short") {
     short_case(context);
+    if (short_only == 0) short_extras(context);
   } else if (test == "top_lossless") {
     frame_matrix(context, peak_folder);
   } else if (test == "top_corners") {

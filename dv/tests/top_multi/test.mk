@@ -3,10 +3,12 @@
 # shadow changes, reset under traffic, isolation, dispatch shares and throughput. +short=1 runs the
 # short case alone; +irreversible=0 leaves the 9/7 frames out.
 TOP_MULTI_CPP := dv/tests/top_multi/top_multi.cpp $(TOP_BENCH_CPP)
-TOP_MULTI_ARGS := +frames=dv/tests/cases/frames
+TOP_MULTI_ARGS := +frames=dv/tests/cases/frames +peak=dv/tests/cases/peak
 
 # Eight small frames at once, a reset with every channel busy, accesses in its first cycle, and
-# eight frames again; the CI case, in every simulator
+# eight frames again; the CI case, in every simulator. The Verilator run adds two 9/7 frames that
+# change their channels' filter while the others run: ICT that clips, in several jobs per block, and
+# blocks of 16 planes.
 TESTS += multi_short
 multi_short_TOP    := fj_top
 multi_short_F      := dv/tests/top/tb.f

@@ -275,9 +275,63 @@ FrameJob small_job(Context& t, const char* name, unsigned channel, unsigned leve
   return t.bench.prepare(name, config, "ch" + std::to_string(channel) + " small " + name, channel);
 }
 
-// A reset with every channel busy and accesses in its first cycle, then eight small frames at once;
-// kept near 35,000 cycles for CI
-void short_case(Context& t) {
+// Second frames of the short case, each 9/7 after a 5/3 frame on its channel, so the filter changes
+// through APPLY while the other channels run. Channel 3 clips with ICT and GUARD 0 on one-pixel
+// lines. Its job cap is twice the 64 coefficients of an 8x8 block, and every plane adds at least a
+// quarter of them, so a block of many planes is cut into several jobs. Identity steps on a crop of
+// the peak frame give channel 4 blocks of all 16 planes.
+constexpr uint32_t kSmallJobCap = 128;
+
+void short_extras(Context& t, std::vector<std::deque<FrameJob>>& lanes, const std::string& peak_folder) {
+  Bench& bench = t.bench;
+  fj::Sim<Top>& sim = t.sim;
+  if (!t.irreversible) return;
+
+  fj::lossy::LossyCase clip;
+  clip.frame = "lines_176x144_rgb10";
+  clip.kind = fj::lossy::Kind::kIct;
+  clip.levels = 1;
+  clip.block32 = true;
+  clip.steps = fj::lossy::Steps::kClip;
+  clip.ratio = 4;
+  clip.width = 16;
+  clip.height = 16;
+  FrameJob clipped = lossy_job(t, clip, 3);
+  sim.check(clipped.expected.clipped > 0, "%s: the model does not clip", clipped.label.c_str());
+  const std::vector<uint8_t> one_job = clipped.expected.codestream;
+  clipped.config.at(FJ_CFG_SCHED) |= kSmallJobCap << FJ_CFG_SCHED_JOB_CAP_SHIFT;
+  clipped.expected = model::encode_frame(clipped.planes, clipped.config);
+  clipped.label += " job cap " + std::to_string(kSmallJobCap);
+  sim.check(clipped.expected.codestream == one_job, "%s: the model's bytes depend on the job cap",
+            clipped.label.c_str());
+  expect_reconstruction(t, clipped);
+  lanes[3].push_back(clipped);
+
+  fj::lossy::LossyCase deep;
+  deep.frame = "peak_97x65_rgb12";
+  deep.kind = fj::lossy::Kind::kPlain;
+  deep.levels = 2;
+  deep.block32 = true;
+  deep.steps = fj::lossy::Steps::kIdentity;
+  deep.ratio = 4;
+  deep.width = 40;
+  deep.height = 24;
+  const model::Frame& peak = bench.frame(peak_folder, deep.frame);
+  model::EncoderConfig config97 = fj::lossy::lossy_config(peak, deep);
+  config97.at(FJ_CFG_THRESHOLD) =
+      FJ_CFG_THRESHOLD_LOAD_MASK | static_cast<uint16_t>(fj::lossy::case_threshold(peak, deep));
+  FrameJob planes16 = bench.prepare(peak, deep.frame, config97, "ch4 9/7 " + deep.label(), 4);
+  int most = 0;
+  for (const model::EncodedTile& tile : planes16.expected.tiles)
+    for (const model::EncodedBlock& block : tile.blocks) most = std::max(most, block.planes);
+  sim.check(most == 16, "%s: the model's blocks reach %d planes", planes16.label.c_str(), most);
+  expect_reconstruction(t, planes16);
+  lanes[4].push_back(planes16);
+}
+
+// A reset with every channel busy and accesses in its first cycle, then eight small frames at once,
+// near 35,000 cycles. With extended set, channels 3 and 4 take a second frame.
+void short_case(Context& t, bool extended, const std::string& peak_folder) {
   Bench& bench = t.bench;
   const char* const names[] = {"checker_96x64_gray8", "noise_96x64_gray8", "life_131x77_gray8",
                                "flatdev_97x65_gray10"};
@@ -292,6 +346,7 @@ void short_case(Context& t) {
   std::vector<std::deque<FrameJob>> lanes(kChannels);
   for (unsigned c = 0; c < kChannels; ++c)
     lanes[c].push_back(small_job(t, names[c % 4], c, c % 3, c % 2 != 0, c % 5, 16 + 4 * c, 16));
+  if (extended) short_extras(t, lanes, peak_folder);
   Traffic traffic;
   run_channels(t, lanes, &traffic);
 }
@@ -719,16 +774,25 @@ FairnessFigures fairness_windows(const std::vector<WriteWatch::Burst>& bursts, c
 
 // Weights 1:1:2:2:4:4:8:8, every channel backlogged with the same frames, queues in proportion to
 // the weights; +fair_frames=k queues k frames per unit of weight
-void fairness_case(Context& t) {
+struct FairnessLoad {
+  unsigned weights[kChannels] = {1, 1, 2, 2, 4, 4, 8, 8};
+  std::vector<std::deque<FrameJob>> lanes;
+  int64_t blocks_per_frame = 0;
+  size_t total = 0;
+};
+
+FairnessLoad fairness_load(Context& t) {
   Bench& bench = t.bench;
   fj::Sim<Top>& sim = t.sim;
-  const unsigned weights[kChannels] = {1, 1, 2, 2, 4, 4, 8, 8};
+  FairnessLoad load;
+  const unsigned* weights = load.weights;
   uint64_t per_weight = 2;
   sim.plusarg("fair_frames", per_weight);
   const model::Frame& frame = bench.frame("zoneplate_256x160_gray10");
-  std::vector<std::deque<FrameJob>> lanes(kChannels);
-  int64_t blocks_per_frame = 0;
-  size_t total = 0;
+  std::vector<std::deque<FrameJob>>& lanes = load.lanes;
+  lanes.resize(kChannels);
+  int64_t& blocks_per_frame = load.blocks_per_frame;
+  size_t& total = load.total;
   for (unsigned c = 0; c < kChannels; ++c) {
     model::EncoderConfig config = lossless_config(frame, 2, true);
     config.set_frame(64, 64);
@@ -745,9 +809,15 @@ void fairness_case(Context& t) {
     blocks_per_frame = static_cast<int64_t>(job.expected.tiles.front().blocks.size());
     total += lanes[c].size();
   }
+  return load;
+}
 
-  t.writes.clear();
-  t.writes.record = true;
+// Every channel's frames pushed as its queue takes them, until all are done
+void fairness_traffic(Context& t, const FairnessLoad& load) {
+  Bench& bench = t.bench;
+  fj::Sim<Top>& sim = t.sim;
+  const std::vector<std::deque<FrameJob>>& lanes = load.lanes;
+  const size_t total = load.total;
   bench.on_good_frame(nullptr);
   std::vector<std::deque<FrameJob>> pending = lanes;
   size_t finished = 0;
@@ -773,6 +843,18 @@ void fairness_case(Context& t) {
     }
     sim.step(32);
   }
+}
+
+void fairness_case(Context& t) {
+  Bench& bench = t.bench;
+  fj::Sim<Top>& sim = t.sim;
+  const FairnessLoad load = fairness_load(t);
+  const unsigned* weights = load.weights;
+  const int64_t blocks_per_frame = load.blocks_per_frame;
+  const size_t total = load.total;
+  t.writes.clear();
+  t.writes.record = true;
+  fairness_traffic(t, load);
   t.writes.record = false;
   if (bench.failed()) return;
 
@@ -870,7 +952,9 @@ int main(int argc, char** argv) {
   fj::Sim<Top> sim("top_multi", argc, argv, 20000000);
   Top& top = sim.top();
   std::string folder = "dv/tests/cases/frames";
+  std::string peak_folder = "dv/tests/cases/peak";
   sim.plusarg("frames", folder);
+  sim.plusarg("peak", peak_folder);
   uint64_t short_only = 0;
   sim.plusarg("short", short_only);
   uint64_t filter97 = 1;
@@ -908,7 +992,7 @@ int main(int argc, char** argv) {
     Traffic traffic;
     run_channels(context, lanes, &traffic);
   } else if (short_only != 0 || test == "multi_short") {
-    short_case(context);
+    short_case(context, short_only == 0, peak_folder);
   } else if (test == "multi_mixed") {
     mixed_case(context);
   } else if (test == "multi_parts") {
