@@ -11,5 +11,5 @@ t2_unit_CPP    := dv/tests/t2/t2_unit.cpp dv/harness/axi_mem.cpp dv/model/fj_mod
   dv/model/fj_model_frame.cpp dv/model/fj_model_ingest.cpp dv/model/fj_model_dwt.cpp \
   dv/model/fj_model_spill.cpp dv/model/fj_model_t1.cpp dv/model/fj_model_mq.cpp dv/model/fj_model_rdest.cpp
 t2_unit_SEEDS  := 1 2 3
-t2_unit_CYCLES := 20000000
+t2_unit_CYCLES := 3000000
 t2_unit_FOURSTATE_CYCLES := 200000
