@@ -177,14 +177,20 @@ fj_dwt has five instances of one level engine. Each keeps a data buffer (row
 transformed lines waiting for the column filter) and a temporal buffer (the
 column lifting state, two lines for 5/3 and four for 9/7) per component in
 SRAM macros. A tile-end token flows down the cascade, so level 1 can start the
-next tile while the deeper levels drain. The 9/7 datapath, line buffers and LL
+next tile while the deeper levels drain. Level 1 keeps two banks of these
+buffers, which alternate by tile, and runs the next tile's first lines between
+the words of the last tile's flush. Its output FIFOs hold 512 entries in RAM,
+so the merge's next tile waits there while levels 2 to 5 drain. The 9/7 datapath, line buffers and LL
 cascade carry 22 bits with 18 - B fractional bits, and round only at the level
 outputs, because rounding at every lifting step accumulates 5 to 9 LSB over
 five levels.
 
 fj_cbuild quantizes (integer pass-through for 5/3, dead-zone quantization by a
 reciprocal multiply for 9/7) and spills every block's coefficients densely to
-the coefficient area.
+the coefficient area. Blocks are clipped to their precincts, so the spill
+forms each piece's block index in a pipeline from the precinct and block grid
+of its subband, and the read-back walker walks precincts in raster order and
+the blocks within each.
 
 Block path and coders
 ---------------------
@@ -320,8 +326,13 @@ reserved slot first and otherwise a free common slot if the channel holds fewer
 common slots than its cap. A slot is in exactly one state: free, filling
 (granted to read-back), ready (its block waits for a coder) or coding.
 
-Dispatch. A coder is idle from reset until it takes a job, and again after the
-job's completion is reported. Each channel queues its ready blocks in the
+Dispatch. A coder holds up to two jobs, each from its issue until its
+completion is reported. An empty coder takes a job at once. A coder with one
+job takes a second only once that job has asked for coded space, so it scans
+the second while the first drains. Handing out the second job earlier would
+let a channel with many slots keep two jobs in every coder and take the coders
+by its slot count rather than its weight. Empty coders are chosen first. Each
+channel queues its ready blocks in the
 order they became ready, and a block's jobs in plane order, the next job of a
 block becoming ready only when the previous one is done. Among channels with
 a ready job, the smallest virtual time wins (lowest channel on a tie), and its
@@ -331,7 +342,10 @@ weight. A slot returns to free when the last job of its block is done.
 Coded space. Each admitted tile has a record area (512 bytes per block) at the
 start of its coded reservation and a data area after it. A coder asks for
 space for a finished job and gets the tile's current data pointer, which then
-advances by the job's bytes rounded up to 16.
+advances by the job's bytes rounded up to 16. A coder's request names its
+channel, frame context and tile. A channel's tile entries are picked by the
+frame context and the low two bits of the tile index, four per context, so
+the next frame's tiles are admitted while the previous frame codes.
 
 Frame completion. When every block of every tile of a frame has been coded
 (every job's completion reported), the frame goes to fj_rate with its poison

@@ -8,7 +8,7 @@ and the interface specification now carry, and the test or run that covers it.
 A test that has not landed yet is marked so. The cases of the second review
 are numbered R1 to R6, those of the code review of the landed block path
 C1 to C6, and the faults that the irreversible path's model and the top-level
-tests found in the specification and the RTL D1 to D11.
+tests found in the specification and the RTL D1 to D14.
 
 .. list-table::
    :header-rows: 1
@@ -58,8 +58,10 @@ tests found in the specification and the RTL D1 to D11.
      - Truncation is decided per frame from all its block records, and the
        coded ring holds a frame's worst case.
      - ``rate_unit``: multi-tile frames trimmed with one cut bin for the
-       whole frame and filled in frame order, against the model. The fill and
-       PSNR of a noise tile beside a flat tile are not landed.
+       whole frame and filled in frame order, against the model.
+       ``top_lossy_tiles``: a noise tile beside a flat tile at 10:1, where the
+       noise tile takes 4493 of the 4915 bytes (fill 89.3%, see the known
+       issues).
    * - 4
      - 64x64 blocks with 9-beat row bursts. Rows 28 and 56 of every block
        cross a 4 KiB boundary, which AXI4 forbids.
@@ -111,8 +113,10 @@ tests found in the specification and the RTL D1 to D11.
      - An apply bit in the descriptor, a per-channel pending copy, and SLVERR
        on a second apply push before the copy is used.
      - ``csr_unit`` test: shadow writes between pushes, apply pushes, SLVERR
-       on a second apply, snapshot contents at frame start. The top-level
-       test with a filter change between frames is not landed.
+       on a second apply, snapshot contents at frame start.
+       ``multi_features`` and ``multi_mixed``: channels change filter, level
+       count and format through APPLY between frames while the others run,
+       every codestream byte for byte with the model.
    * - 9
      - Frame n + 1 in read-back when frame n + 2 starts, so one channel
        threshold changed mid-frame, and a frame with status AXI fed garbage
@@ -140,8 +144,8 @@ tests found in the specification and the RTL D1 to D11.
      - medium
      - Read-back prefetch across blocks of at least 4 KiB.
      - ``cbuild_unit`` reports the fill rate (1.94 coefficients per cycle on
-       one channel at 400-cycle latency). The top-level throughput target test
-       is not landed.
+       one channel at 400-cycle latency). ``perf_lossy4`` measures the whole
+       block (see the known issues).
    * - 12
      - Weights 1:1:2:2:4:4:8:8 and a 256-block window. A weight-1 channel's
        share is 8.5 blocks, so whole-block dispatch is 5.5 to 6.3% off even
@@ -153,9 +157,10 @@ tests found in the specification and the RTL D1 to D11.
        system virtual time, so it does not lose its place between two jobs of
        a block. Fairness is measured with the coder pool as the bottleneck.
      - ``sched_fairness`` over every 256-block window: weights
-       1:1:2:2:4:4:8:8 have 0 of 256 windows beyond 5% (worst 3.06%), and
-       weights 1 and 8 have 0 of 300 (worst 3.30%). ``make formal`` proves the
-       lag bound by k-induction at a small size.
+       1:1:2:2:4:4:8:8 have no window beyond 5% (worst 2.70%), and weights
+       1 and 8 none either (worst 0.55%). ``make formal`` proves the lag bound
+       by k-induction at a small size. The top-level measure is in the known
+       issues.
    * - 13
      - A coded ring smaller than one frame's worst case. The frame's early
        tiles fill it and its last tile is never admitted.
@@ -393,3 +398,37 @@ tests found in the specification and the RTL D1 to D11.
      - medium
      - The update steers C to B + B / 2 (Rate control).
      - ``top_lossy_model`` with ``+figures=large``, ``top_lossy_targets``.
+   * - D12
+     - Small precincts shrink code-blocks down to one sample, so a 1024-wide
+       4:4:4 tile could need 3072 staging columns in the spill and millions
+       of blocks, beyond the spill's 330 staging columns and the packet
+       builder's 8192 kept counts.
+     - high
+     - A tile may have at most 8192 blocks and 330 block columns, and the
+       scheduler refuses a frame beyond either with CONFIG at frame start
+       (Coefficient area).
+     - ``sched_walker``: 10240 blocks and 360 columns refused, 8192 blocks
+       and 330 columns accepted. ``t2_unit`` ``blocks_8192``: a tile of
+       exactly 8192 blocks. ``encoder_selftest``: the model's limits.
+   * - D13
+     - Back-to-back 128 x 96 three-component 9/7 tiles. Level 1 stopped its
+       intake for the flush lines of every component at each tile end, and
+       the merge could not start the next tile until levels 2 to 5 had
+       drained, about 700 cycles per tile (1.858 samples per cycle).
+     - medium
+     - Level 1 keeps two line-buffer banks that alternate by tile and runs
+       the next tile's first lines between the flush's words, and its output
+       FIFOs hold 512 entries in RAM (about 438 kbit more SRAM).
+     - ``dwt_rate`` (multi-tile frames, 1.987 samples per cycle on the 9/7
+       frames above), ``dwt_unit`` (back-to-back tiles with filter changes).
+   * - D14
+     - A coder handed its second job as soon as it had a free bank. A channel
+       with ten slots kept two jobs in every coder, so the weight-1 channel
+       of a 1:8 pair (caps 0 and 8) took 16.7% of the coder work instead of
+       11.1%.
+     - high
+     - A coder takes its second job only once its first has asked for coded
+       space, so it scans the second while the first drains.
+     - ``sched_fairness``: the 1:8 pair 0.55% off, eight channels 2.70% at
+       worst. ``sched_unit`` checks that no job goes to a coder whose job has
+       not asked for space.
