@@ -84,10 +84,13 @@ Tests
        The 9/7 against the fixed-point model and against the NumPy
        double-precision lifting, and overdriven 9/7 tiles mixed with normal
        ones on other channels, each raising CLIP once on its own channel.
+       A back-to-back group runs tall tiles after short ones, with filter
+       changes, so level 1's flush overlaps the next tile.
    * - ``dwt_rate``
      - The intake cycles lost per line on mono tiles 32, 64, 128 and 1024 wide
-       at the origin, both filters; fails below 1.9 samples per cycle at 64
-       and 128 wide.
+       at the origin, both filters, and the rate of multi-tile frames (four
+       128 x 96 three-component tiles, sixteen 1024 x 16 and eight 64 x 64
+       mono tiles); fails below 1.9 samples per cycle at 64 and 128 wide.
    * - ``ingest_unit``
      - fj_ingest on fj_mem against the model's ingest: every format, 8 to 12
        bits, RCT and fixed-point ICT, odd origins and offsets, narrow tiles,
@@ -106,7 +109,10 @@ Tests
        in mid-traffic. The irreversible quantizer bit for bit against the
        model on random words of every subband, with steps at both ends of the
        exponent range, GUARD 0 and 7, and the frame-context reads of its
-       steps.
+       steps. Small precincts at every resolution, 4:2:2, 4:4:4 with several
+       blocks per precinct, one-sample blocks, a 9/7 tile, two tiles of one
+       frame and odd origins, and random precincts within the tile limits,
+       each block's area against the model's layout.
    * - ``rdest_unit``
      - fj_rdest against the model's pass decision: statistics, layer counts,
        job cuts and zero bit planes of random blocks, and the threshold of
@@ -122,6 +128,16 @@ Tests
        tile admission and ring reservations, slot grants, dispatch order and
        job fields, coded-area allocation, frame completion, poison and reset.
        ``sched_fairness`` measures the shares of admission and dispatch.
+       It checks that a single-tile frame is admitted while the channel's
+       previous frame codes, and that coders get a second job only once the
+       first has asked for coded space.
+   * - ``sched_walker``
+     - fj_sched's frame walker alone against the model's layout: 11 directed
+       and 60 random frames a seed with small precincts, CONFIG for a zero
+       precinct exponent and for tiles at and beyond 8192 blocks and 330
+       block columns, every tile offer's area, block count and coefficient
+       need, and a reset in mid-frame with a frame from the first cycle
+       after it.
    * - ``coder_unit``
      - fj_t1 and fj_mq against the block coder model, byte for byte on every
        pass and every record field, with six coders busy, random blocks of
@@ -146,15 +162,22 @@ Tests
        poisoned frames and read errors in either record read, random orders
        and tile-parts, irreversible frames at every level count, and frames
        whose two weighted slopes sit at a bin edge so that an error of one
-       changes the kept passes. It prints the cycles per block.
+       changes the kept passes. It checks each frame's CLIP against the clip
+       events of its channel and frame context (several sources at once,
+       coder-overflow events that must not set it, contexts reused), and the
+       error flag on every block from a failed second record read on. It
+       prints the cycles per block.
    * - ``t2_unit``
      - fj_t2 on fj_mem, with records and coded passes written from the model:
        every tile's packet bytes against the model for all five orders, one to
        four layers, several jobs per block, trimmed, refused and dropped frames
        and read errors, small precincts in every order (4:2:2 included, and
        one-sample precincts that give empty packets) and tile-parts, with the
-       tile-part count and the position of every tile-part start checked. It
-       prints the header cycles per block and the output bytes per cycle.
+       tile-part count and the position of every tile-part start checked,
+       kept counts flagged by rate control (the frame ends with AXI) and a
+       tile of exactly 8192 blocks. It prints the header cycles per block,
+       the output bytes per cycle and the packet rate of a position order
+       with small precincts.
    * - ``out_unit``
      - fj_out on fj_mem: the ring contents against the model's markers for
        every format and level count, ring wraps, drops at and one beat before
@@ -177,7 +200,8 @@ Tests
        block's four-state run. ``top_lossless`` runs every test
        frame at 8, 10 and 12 bits, ``top_corners`` the BUDGET, ring, AXI-error
        and back-to-back cases and ``top_trim`` budgets that trim passes.
-   * - ``top_lossy_short``, ``top_lossy``, ``top_lossy_targets``
+   * - ``top_lossy_short``, ``top_lossy``, ``top_lossy_targets``,
+       ``top_lossy_figures``, ``top_lossy_tiles``
      - Irreversible frames through fj_top: every codestream byte for byte
        against the model and parsed back, and ffmpeg's decode within 0.1 dB
        PSNR of the model's reconstruction (``dv/model/fj_model_decode``, which
@@ -191,28 +215,51 @@ Tests
        every coefficient in DRAM against ``dv/gen/dwt97.py`` (steps of
        exponent 14 + g and mantissa 0 pass the 18-bit words through), CLIP,
        pure noise at 10:1, a budget below the headers and all-zero blocks
-       beside 16-plane blocks.
-   * - ``multi_short``, ``multi_mixed``, ``multi_drops``,
-       ``multi_isolation``, ``multi_fairness``, ``multi_throughput``
+       beside 16-plane blocks. ``top_lossy_figures`` prints the fill and
+       quality figures on the 352 x 288 and 512 x 288 test frames (seed s
+       takes frame s), and ``top_lossy_tiles`` a noise tile beside a flat
+       tile at 10:1.
+   * - ``multi_short``, ``multi_mixed``, ``multi_parts``,
+       ``multi_features``, ``multi_drops``, ``multi_isolation``,
+       ``multi_fairness``, ``multi_throughput``
      - Eight channels at once through fj_top, each with its own format, depth,
        level count, block size, order, layers, budget and tile-parts, every
        codestream checked as above. ``multi_short`` resets with every channel
        busy and accesses the block in the first cycle after it.
        ``multi_mixed`` changes one channel's configuration through APPLY
-       between frames and refuses a small-precinct frame with CONFIG,
+       between frames, codes small precincts and refuses a zero precinct
+       exponent with CONFIG. ``multi_parts`` runs one frame of each order
+       with tile-parts on one channel after a read-back of ``CFG_FORMAT``,
+       and ``multi_features`` shares forty frames over the eight channels:
+       every order with 4:4:4 and 4:2:2 input, one layer of 5/3 and four of
+       9/7, default and small precincts, all with tile-parts.
        ``multi_drops`` fills a ring mid-tile, holds a ring full, injects a
        read error and a budget below the headers on some channels while the
        others run, ``multi_isolation`` compares the other channels' latency
        beside a pure-noise channel and a held-full ring with a run without
-       them, and ``multi_fairness`` and ``multi_throughput`` print the
-       shares and the input samples per cycle.
-   * - ``perf_lossless4``, ``perf_lossless1``, ``perf_lossy4``, ``perf_lossy1``
+       them and compares their codestreams across the three runs.
+       ``multi_fairness`` counts the beats each channel's coders write into
+       its coded ring, which is equal work where every channel codes the same
+       frames, over sliding windows of 256 blocks' beats while every channel
+       has blocks, and ``multi_throughput`` prints the input samples per
+       cycle.
+   * - ``perf_lossless4``, ``perf_lossless1``, ``perf_lossy4``,
+       ``perf_lossy1``, ``perf_fairness``
      - fj_top with an activity monitor bound in from a testbench-only file
        list: one or four channels of 128x96 frames, every codestream checked
        as above, the input samples per cycle from the first push to the last
        completion, and for each unit the cycles it is busy, starved and
        blocked, DRAM beats, the channels with a frame in flight and each
        frame's start-to-coded, coded-to-decided and decided-to-done times.
+       The monitor also follows every coder job from its issue at the job
+       port, through its handoff to the MQ engines and its coded-space
+       request, to its done report, and prints each channel's share of
+       estimated work, issue-to-done cycles, engine cycles (cycles in which
+       an MQ engine of the coder takes one of the job's symbols) and symbols.
+       ``perf_fairness`` runs the load of ``multi_fairness`` with the
+       monitor and holds each channel's share of engine cycles to within 5%
+       of its weight share over every window of 256 blocks, taken over
+       consecutive done reports while every channel is backlogged.
    * - ``encoder_selftest``, ``codestream_selftest``, ``top_lossy_model``
      - The whole codestream model: every codestream decoded by ffmpeg (exact
        for lossless frames, within 0.1 dB of the model's reconstruction for
@@ -245,6 +292,124 @@ Verilator only. The four-state simulator runs the short case of the first
 test of every build, from X. A test without ``+short`` handling runs its
 whole case in four states, bounded by ``_FOURSTATE_CYCLES`` where that is
 set.
+
+Coverage
+--------
+
+The CI tests also measure coverage. ``make test COVERAGE=1`` builds every
+Verilator model with line and branch coverage and with the cover properties
+of the test plan, and every Verilator run writes its counts. ``make
+coverage-report`` merges the counts of every run of ``make test`` and reports
+the lines and branches of ``rtl/`` that were reached, per unit and in all.
+``make coverage`` does both. A line counts as reached when any coverage point
+on it was hit in any instance, and a branch (an ``if``, ``else`` or ``case``
+arm) when it was taken. Toggle coverage is not counted. The check fails when
+lines or branches of ``rtl/`` in all fall below 90%, when a cover point of
+the test plan is never hit, when a Verilator run left no counts, or when an
+exclusion matches nothing. The lines and branches never reached are listed in
+``build/coverage/uncovered.txt``.
+
+``dv/coverage/exclusions.txt`` lists what is left out of the figures, each
+entry with its reason. Today it holds only the bound checkers (``rtl/*/sva``),
+whose assertions run in every test but which are no design logic.
+
+Coverage costs little beside the test runs it rides on. The fj_top model
+verilates in 94 CPU seconds instead of 85 and compiles in 617 instead of 533
+(16% more), and ``top_short`` runs in 73 CPU seconds instead of 63 (87 with the cover points, on a more loaded machine). A second
+set of builds for coverage alone would cost the whole test step again.
+
+The cover points of the test plan are SVA cover properties in
+``dv/coverage/fj_top_cover.sv``, which is bound into fj_top in its coverage
+builds only, so the design and the shipped file lists are unchanged. CI's
+top-level short cases reach them on small crops: SLVERR, BUDGET, RING in
+mid-tile, AXI read and write errors, 4:2:2 tile-parts and an odd origin in
+``top_short``, and CLIP with ICT, several jobs per block, 16-plane blocks and
+a filter change under traffic in ``multi_short``. The four-state runs take the
+short case alone. A coder buffer overflow is not a top-level cover point: the
+specification gives no buffer size, the model does not model the drop, and
+the largest block of the test frames codes 6,182 bytes against the 12 KiB
+buffer, so ``coder_small_buffer`` covers it at the unit level with a
+24-page buffer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cover point
+     - Event
+   * - ``c_reset_in_traffic``
+     - Reset asserted while a DRAM read or write is in flight
+   * - ``c_access_first_cycle``
+     - A register write or read presented in the first cycle after reset
+   * - ``c_register_slverr``
+     - A register write answered SLVERR
+   * - ``c_read_error``, ``c_write_error``
+     - SLVERR or DECERR on a DRAM read beat or write response
+   * - ``c_ar_stall``, ``c_aw_stall``, ``c_w_stall``
+     - Backpressure on each DRAM request channel
+   * - ``c_filter_53``, ``c_filter_97``
+     - A tile of each filter admitted
+   * - ``c_levels_0``, ``c_levels_5``
+     - A tile with zero and with five levels
+   * - ``c_format_mono``, ``c_format_422``, ``c_mct_rct``, ``c_mct_ict``
+     - Gray, 4:2:2, RCT and ICT tiles
+   * - ``c_block_32``
+     - A tile with 32x32 code-blocks
+   * - ``c_odd_origin``
+     - A tile whose origin is odd in x or y
+   * - ``c_last_channel``
+     - A tile of channel 7
+   * - ``c_config_change``
+     - A channel's filter or level count changed between two of its frames
+       while another channel has a frame in flight
+   * - ``c_partial_block``
+     - A code-block narrower than the nominal size
+   * - ``c_zero_block``, ``c_full_planes_block``
+     - A block with no magnitude plane and one with all 16
+   * - ``c_several_jobs``
+     - A block cut into more than one coder job
+   * - ``c_four_layers``
+     - A block with passes in the fourth layer
+   * - ``c_coders_full``
+     - Every coder holding as many jobs as it takes
+   * - ``c_status_ok``, ``c_status_config``, ``c_status_budget``,
+       ``c_status_axi``, ``c_status_ring``
+     - A completion of each status
+   * - ``c_ring_drop``
+     - A frame dropped at a full output ring
+   * - ``c_clip``
+     - A frame decided with CLIP
+   * - ``c_tile_parts``
+     - A tile-part after the first
+
+Formal proofs
+-------------
+
+``make formal`` runs every SymbiYosys file under ``rtl/*/formal`` at the small
+size that the files' sed scripts set, and fails unless every task passes. A
+time-out or an undecided proof is a failure. The properties are immediate or
+single-expression assertions, because the proof frontend takes no sequences,
+and the scheduler's bound checkers carry the same rules as concurrent SVA,
+which every simulation runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - Task
+     - Method and depth
+     - Property
+   * - ``fj_sched_dispatch`` ownership
+     - k-induction, depth 10
+     - Every slot has exactly one owner (free pool, filling, ready queue or
+       one coder), and no slot is lost or duplicated
+   * - ``fj_sched_dispatch`` lag
+     - k-induction, depth 8
+     - Every backlogged channel is dispatched within the lag bound (two
+       channels, two coders, one-unit jobs, 6-bit virtual time)
+   * - ``fj_sched_admit``
+     - bounded, depth 20
+     - Scratch-ring reservations are neither lost nor duplicated
 
 Runs outside CI
 ---------------
@@ -280,9 +445,6 @@ not complete yet.
      - Verilator runs fj_top at about 600 cycles per CPU second, so the full
        frame set, the corner cases and the trimming sweep take hours. CI runs
        ``top_short`` and the reduced top-level cases.
-   * - Formal proofs
-     - ``make formal``
-     - The proofs take several minutes each and are not yet part of CI.
 
 Invariants
 ----------
@@ -297,7 +459,8 @@ Mutants
 
 ``dv/mutants/mutants.tsv`` lists deliberate test bugs: one-line faults drawn
 once by ``dv/mutants/draw.py`` with ``shuf`` from a unit's RTL, half in control
-logic. Each is applied to a copy of the RTL and run against the test named in
+logic. A later draw with ``--since`` adds rows among the lines a unit changed
+since its first draw, from its own random source (M032 to M047). Each is applied to a copy of the RTL and run against the test named in
 its row. ``make mutants`` runs the rows of the units listed in
 ``dv/mutants/units.txt``, and fails if one survives without a waiver.
 
@@ -311,5 +474,7 @@ not run again. A mutant runs its test's short case first, then each seed in
 turn, and stops at the first case that kills it. Every case must pass on the
 unchanged design first. The mutants run in parallel, and a run that takes
 more than five times as long as on the unchanged design counts as a
-time-out, not a kill. A row whose line a later change removed is taken out
-of the table (M021), as is a row that did not build (M028).
+time-out, not a kill. A row's text is looked for near its drawn line, and
+where it occurs more than once the nearest occurrence is mutated. A row whose
+line a later change removed is taken out of the table (M008, M021), as is a
+row that did not build (M028).
