@@ -395,9 +395,9 @@ test-report: $(SCHEDULED_RESULTS)
 
 # Coverage
 #
-# make coverage runs make test with COVERAGE=1 and then coverage-report, which merges the
-# line, branch and cover-point counts of every Verilator run. CI runs the two halves as its
-# test and coverage steps, so the tests run once. The test plan's cover points are bound into
+# make coverage runs make test with COVERAGE=1 and then coverage-report and cover-points,
+# which merge the line, branch and cover-point counts of every Verilator run. CI runs them as
+# its test, coverage-report and cover-points steps, so the tests run once. The test plan's cover points are bound into
 # the coverage build of a top from COVER_POINTS_<top>. COVERAGE_EXCLUSIONS lists what is left
 # out, each entry with its reason.
 
