@@ -94,6 +94,21 @@ THIS_MAKEFILE := $(firstword $(MAKEFILE_LIST))
 TESTS :=
 MODEL_TESTS :=
 TEST_FRAGMENTS ?= $(sort $(wildcard dv/tests/*/test.mk))
+
+# $(eval $(call short_test,<unit>_unit,<cycles>)) registers <unit>_short, the unit test's
+# short case (+short=1) on its first seed, alone in Verilator on the unit test's build and
+# with its own cycle limit. make mutants runs it ahead of the seeds.
+define short_test
+TESTS += $(1:_unit=_short)
+$(1:_unit=_short)_TOP := $($(1)_TOP)
+$(1:_unit=_short)_F := $($(1)_F)
+$(1:_unit=_short)_CPP := $($(1)_CPP)
+$(1:_unit=_short)_BUILD_AS := $(1)
+$(1:_unit=_short)_SEEDS := $(firstword $($(1)_SEEDS))
+$(1:_unit=_short)_CYCLES := $(2)
+$(1:_unit=_short)_ARGS := +short=1 $($(1)_ARGS)
+$(1:_unit=_short)_SIMULATORS := verilator
+endef
 include $(TEST_FRAGMENTS)
 
 TEST_LONG ?= 0
@@ -267,7 +282,9 @@ endef
 define model_rule
 $(MODEL_BUILD)/$(2)/model.status: FORCE
 	@mkdir -p $$(@D); rm -f $$(@D)/verilate.ok; date +%s > $$(@D)/start.time
-	@$(if $(filter 1,$(COVERAGE)),printf 'bind %s fj_coverage_dump u_coverage_dump ();\n' $($(1)_TOP) > $$(@D)/coverage_bind.sv)
+	@$(if $(filter 1,$(COVERAGE)),printf 'bind %s fj_coverage_dump u_coverage_dump ();\n' $($(1)_TOP) > $$(@D)/coverage_bind.new; \
+	  cmp -s $$(@D)/coverage_bind.new $$(@D)/coverage_bind.sv || mv $$(@D)/coverage_bind.new $$(@D)/coverage_bind.sv; \
+	  rm -f $$(@D)/coverage_bind.new)
 	@TIMEFORMAT='%R %U %S'; { time $(VERILATOR) $(VERILATOR_MODEL_FLAGS) --top-module $($(1)_TOP) -f $($(1)_F) \
 	  $(if $(filter 1,$(COVERAGE)),$(COVER_POINTS_$($(1)_TOP)) $(COVERAGE_DUMP) $$(@D)/coverage_bind.sv) -Mdir $$(@D) \
 	  > $$(@D)/verilate.log 2>&1; } 2> $$(@D)/verilate.time && touch $$(@D)/verilate.ok || true

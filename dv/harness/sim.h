@@ -195,6 +195,7 @@ class Sim {
     plusarg_text(context_.get(), "test", test_);
     plusarg_number(context_.get(), "seed", seed_);
     plusarg_number(context_.get(), "cycles", max_cycles_);
+    plusarg_number(context_.get(), "stop_on_error", stop_on_error_);
     rng_.reseed(seed_);
     checker_.set_cycle_source(&cycle_);
 
@@ -241,7 +242,11 @@ class Sim {
     return false;
 #endif
   }
-  bool running() const { return !timed_out_ && !finished_early_; }
+  // With +stop_on_error=1 the first error ends the run as the watchdog does, so that a
+  // mutant that has already failed does not run on to the cycle limit
+  bool running() const {
+    return !timed_out_ && !finished_early_ && !(stop_on_error_ != 0 && checker_.errors() > 0);
+  }
 
   void add(Agent& agent) { agents_.push_back(&agent); }
 
@@ -349,6 +354,7 @@ class Sim {
   uint64_t max_cycles_;
   uint64_t cycle_ = 0;
   uint64_t reset_cycles_ = 0;
+  uint64_t stop_on_error_ = 0;
   bool timed_out_ = false;
   bool finished_early_ = false;
 };

@@ -6,12 +6,14 @@ default), beside links to the rest of the tree. The mutant's model is built ther
 through the compiler cache of make test, so that only the files that the fault
 changed are compiled again, and is linked with the test C++ that make test compiled
 for the unchanged design. The catching test runs in Verilator on its cases in order
-of length: the short case (+short=1), then every seed. The first case that kills the
-mutant ends its runs. A row is killed when a run fails on a check, an assertion or
-the cycle watchdog. A build error or a wall-clock time-out is not a kill.
+of length: the short case (the registered test <stem>_short of a test <stem>_unit,
+where there is one), then every seed. The first case that kills the mutant ends its
+runs. A row is killed when a run fails on a check, an assertion or the cycle
+watchdog. A build error or a wall-clock time-out is not a kill.
 
-The unchanged design runs the same cases on the models of make test. A seed that
-make test ran after the model and the test C++ were last built is not run again.
+The unchanged design must pass the same cases. A case that make test ran after its
+test binary was last linked is taken from make test; any other runs here, on the
+models of make test.
 """
 
 import argparse
@@ -28,13 +30,12 @@ HERE = ROOT / "dv/mutants"
 COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test"]
 MAX_WAIVERS = 2
 KILLING = ("fail", "signal", "exit", "nopass")
-# A mutant's run may take this many times the unchanged design's run, and at least
-# MIN_TIMEOUT seconds, before it counts as a time-out
-TIMEOUT_FACTOR = 5
-MIN_TIMEOUT = 120
-# The short case runs a few thousand cycles, so its watchdog is set well below the
-# seeds' limits and a mutant that hangs it is caught by the watchdog, not the clock
-SHORT_CYCLES = 500000
+# A mutant's run ends at its test's cycle watchdog, which is about twice the cycles of the
+# unchanged design. The wall clock is only a far backstop: a run may take this many times
+# the unchanged design's run, and at least MIN_TIMEOUT seconds, before it counts as a
+# time-out, so that a slow or loaded machine never decides a row.
+TIMEOUT_FACTOR = 20
+MIN_TIMEOUT = 600
 # Folder names of the models and test C++ of make test; a coverage build of make test
 # (--coverage) has its own, and the mutants are then built the same way so that the
 # compiler cache hits
@@ -117,22 +118,37 @@ def apply(folder, row):
     return None
 
 
-def make_variable(test, name):
-    """A test.mk variable as the Makefile sees it."""
+def registered(tests):
+    """Seeds and build of each test and of its short counterpart, read from the Makefile
+    in one pass: {name: (seeds, build)}, empty seeds where the test is not registered."""
+    names = sorted(set(tests) | {short_of(test) for test in tests})
+    lines = "".join(f"echo '{name}|$({name}_SEEDS)|$(call build_of,{name})'; " for name in names)
     result = subprocess.run(
-        ["make", "--no-print-directory", "-s", "-C", str(ROOT), f"--eval=fj-print: ; @echo $({test}_{name})",
-         "fj-print"], capture_output=True, text=True, stdin=subprocess.DEVNULL)
+        ["make", "--no-print-directory", "-s", "-C", str(ROOT), f"--eval=fj-print: ; @{lines}", "fj-print"],
+        capture_output=True, text=True, stdin=subprocess.DEVNULL)
     if result.returncode != 0:
-        sys.exit(f"mutants: cannot read {test}_{name} from the Makefile: {result.stderr.strip()}")
-    return result.stdout.split()
+        sys.exit(f"mutants: cannot read the tests from the Makefile: {result.stderr.strip()}")
+    entries = {}
+    for line in result.stdout.splitlines():
+        name, seeds, build = line.split("|")
+        entries[name] = (seeds.split(), build.strip())
+    return entries
 
 
-def cases_of(test):
-    """(name, seed, plusargs) of a test's cases, shortest first."""
-    seeds = make_variable(test, "SEEDS")
+def short_of(test):
+    """Name of the test that runs a unit test's short case (+short=1) on its build."""
+    return test[:-len("_unit")] + "_short" if test.endswith("_unit") else test + "_short"
+
+
+def cases_of(test, entries):
+    """(name, registered test, seed) of a test's cases, shortest first."""
+    seeds, _ = entries[test]
     if not seeds:
         sys.exit(f"mutants: test {test} has no seeds")
-    return [("short", seeds[0], "+short=1")] + [(f"seed {seed}", seed, "") for seed in seeds]
+    short = short_of(test)
+    short_seeds, short_build = entries.get(short, ([], ""))
+    cases = [("short", short, short_seeds[0])] if short_seeds and short_build == test else []
+    return cases + [(f"seed {seed}", test, seed) for seed in seeds]
 
 
 def same_headers(build, prebuilt):
@@ -162,20 +178,21 @@ def verdict_of(result):
     return words[0], category, seconds
 
 
-def run_case(folder, build, test, case, jobs, timeout=None, prebuilt=None):
+def run_case(folder, build, case, jobs, timeout=None, prebuilt=None):
     """Runs one case in folder with its results under folder/build; prebuilt is the
     test folder of make test, whose models and test C++ are used or linked."""
-    name, seed, plusargs = case
+    name, test, seed = case
     results = folder / build / "test" / test / "verilator"
     if results.exists():
         shutil.rmtree(results)
     command = ["make", "--no-print-directory", "-C", str(folder), "test", f"BUILD={build}", f"TESTS={test}",
                "SIMULATORS=verilator", "EXPECTED_FAILURES=/dev/null", f"JOBS={jobs}",
-               f"{test}_SEEDS={seed}", f"RUN_ARGS={plusargs}"] + COVERAGE
+               f"{test}_SEEDS={seed}"] + COVERAGE
     if timeout:
         command.append(f"RUN_TIMEOUT={timeout}")
-    if plusargs == "+short=1":
-        command.append(f"{test}_CYCLES={SHORT_CYCLES}")
+    if folder != ROOT:
+        # A mutant's run ends at its first error, which is all the row needs
+        command.append("RUN_ARGS=+stop_on_error=1")
     if prebuilt and folder == ROOT:
         # The same relative paths as make test, so that Verilator finds its inputs and
         # options unchanged and skips the model
@@ -189,23 +206,18 @@ def run_case(folder, build, test, case, jobs, timeout=None, prebuilt=None):
         subprocess.run(command, stdout=stream, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL)
     if prebuilt and folder != ROOT and not same_headers(folder / build, prebuilt):
         # The prebuilt test C++ no longer fits the mutant's model, so it is built afresh
-        return run_case(folder, build, test, case, jobs, timeout)
+        return run_case(folder, build, case, jobs, timeout)
     return verdict_of(results / f"seed{seed}.result")
 
 
-def earlier_result(prebuilt, test, case):
-    """The verdict of make test for a seed case, if it ran after its model, its test C++
-    and every test.mk were last changed; else None."""
-    name, seed, plusargs = case
+def earlier_result(prebuilt, case, build_of):
+    """The verdict of make test for a case, if it ran after its test binary was last linked
+    and after the Makefile and every test.mk were last changed; else None."""
+    _, test, seed = case
     result = prebuilt / test / "verilator" / f"seed{seed}.result"
-    if plusargs or not result.exists() or not result.with_suffix(".time").exists():
+    if not result.exists() or not result.with_suffix(".time").exists():
         return None
-    key = make_variable(test, "MODEL_KEY")
-    if not key:
-        return None
-    inputs = [prebuilt / MODEL / key[0] / "model.status", ROOT / "Makefile"]
-    inputs += list((prebuilt / HARNESS / key[0]).rglob("*.o")) + list((prebuilt / HARNESS / "shared").rglob("*.o"))
-    inputs += list(ROOT.glob("dv/tests/*/test.mk"))
+    inputs = [prebuilt / build_of / "verilator" / "sim", ROOT / "Makefile"] + list(ROOT.glob("dv/tests/*/test.mk"))
     if not all(path.exists() and path.stat().st_mtime < result.stat().st_mtime for path in inputs):
         return None
     return verdict_of(result)
@@ -273,48 +285,49 @@ def main():
     if not rows:
         sys.exit(f"mutants: no rows for the joined units {sorted(units)}")
 
-    # The catching tests must pass every case on the unchanged design. Their short
-    # cases run first, on the models of make test (built here if make test has not run).
+    # The catching tests must pass every case on the unchanged design. Every result of make
+    # test is read before anything runs, because a run here may rebuild what make test built.
     tests = sorted({row["test"] for row in rows})
-    cases = {test: cases_of(test) for test in tests}
+    entries = registered(tests)
+    cases = {test: cases_of(test, entries) for test in tests}
     baseline = {}
-    # Tests on one model take turns, so that one make at a time refreshes it
-    keys = {test: " ".join(make_variable(test, "MODEL_KEY")) for test in tests}
-    key_locks = {key: threading.Lock() for key in keys.values()}
-    locks = {test: key_locks[keys[test]] for test in tests}
+    for test in tests:
+        for case in cases[test]:
+            earlier = earlier_result(prebuilt, case, entries[case[1]][1])
+            if earlier:
+                baseline[case] = (earlier, "make test")
 
-    def baseline_of(test, case):
+    # The rest run on the models of make test (built here if make test has not run), one
+    # make at a time for each model
+    locks = {test: threading.Lock() for test in tests}
+
+    def run_baseline(test):
         with locks[test]:
-            if (test, case) not in baseline:
-                source = "make test"
-                verdict, category, seconds = earlier_result(prebuilt, test, case) or (None, "", 0.0)
-                if verdict is None:
-                    source = "run"
-                    verdict, category, seconds = run_case(ROOT, baseline_build, test, case, case_jobs,
-                                                                prebuilt=prebuilt)
-                baseline[(test, case)] = (verdict == "PASS", seconds)
-                state = "pass" if verdict == "PASS" else f"FAIL ({category or 'no result'})"
-                print(f"baseline {test} {case[0]}: {state}, {seconds:.0f} s ({source})", flush=True)
-            return baseline[(test, case)]
+            for case in cases[test]:
+                if case not in baseline:
+                    baseline[case] = (run_case(ROOT, baseline_build, case, case_jobs, prebuilt=prebuilt), "run")
 
     with ThreadPoolExecutor(jobs) as pool:
-        list(pool.map(lambda test: baseline_of(test, cases[test][0]), tests))
+        list(pool.map(run_baseline, tests))
+    for test in tests:
+        for case in cases[test]:
+            (verdict, category, seconds), source = baseline[case]
+            state = "pass" if verdict == "PASS" else f"FAIL ({category or 'no result'})"
+            print(f"baseline {test} {case[0]}: {state}, {seconds:.0f} s ({source})", flush=True)
 
     def outcome_of(row):
         test = row["test"]
-        if not baseline_of(test, cases[test][0])[0]:
-            return "baseline-fails", cases[test][0][0]
         folder = scratch / row["id"]
+        for case in cases[test]:
+            if baseline[case][0][0] != "PASS":
+                return "baseline-fails", case[0]
         mirror(folder)
         if apply(folder, row):
             return "old-text-missing", ""
         outcomes = []
         for case in cases[test]:
-            passed, seconds = baseline_of(test, case)
-            if not passed:
-                return "baseline-fails", case[0]
-            timeout = max(MIN_TIMEOUT, int(TIMEOUT_FACTOR * seconds))
-            verdict, category, _ = run_case(folder, mutant_build, test, case, case_jobs, timeout, prebuilt)
+            timeout = max(MIN_TIMEOUT, int(TIMEOUT_FACTOR * baseline[case][0][2]))
+            verdict, category, _ = run_case(folder, mutant_build, case, case_jobs, timeout, prebuilt)
             if verdict is None:
                 outcomes.append("no-run")
             elif verdict == "FAIL" and category in KILLING:
@@ -331,7 +344,8 @@ def main():
         return "survived", ""
 
     # Rows of the slowest tests first, so that they do not finish last
-    order = sorted(range(len(rows)), key=lambda index: -baseline[(rows[index]["test"], cases[rows[index]["test"]][0])][1])
+    seconds = {test: sum(baseline[case][0][2] for case in cases[test]) for test in tests}
+    order = sorted(range(len(rows)), key=lambda index: -seconds[rows[index]["test"]])
     with ThreadPoolExecutor(jobs) as pool:
         done = dict(zip(order, pool.map(lambda index: outcome_of(rows[index]), order)))
     outcomes = [done[index] for index in range(len(rows))]
