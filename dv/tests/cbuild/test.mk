@@ -8,3 +8,6 @@ cbuild_unit_CPP    := dv/tests/cbuild/cbuild_unit.cpp dv/harness/axi_mem.cpp dv/
 cbuild_unit_SEEDS  := 1 2 3
 cbuild_unit_CYCLES := 3000000
 cbuild_unit_ARGS   := +x_control=slot_request
+
+# The short case alone, with its own watchdog
+$(eval $(call short_test,cbuild_unit,200000))

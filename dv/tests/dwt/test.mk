@@ -4,8 +4,11 @@ dwt_unit_TOP    := fj_dwt_tb
 dwt_unit_F      := dv/tests/dwt/tb.f
 dwt_unit_CPP    := dv/tests/dwt/dwt_unit.cpp dv/model/fj_model_dwt.cpp dv/model/fj_model_frame.cpp
 dwt_unit_SEEDS  := 1 2 3
-dwt_unit_CYCLES := 4000000
+dwt_unit_CYCLES := 1700000
 dwt_unit_ARGS   :=
+
+# The short case alone, with its own watchdog
+$(eval $(call short_test,dwt_unit,14000))
 
 # Intake cost per line of narrow tiles, the 1.9 samples per cycle floor, and multi-tile frames
 TESTS += dwt_rate

@@ -8,6 +8,9 @@ ingest_unit_SEEDS  := 1 2 3
 ingest_unit_CYCLES := 3000000
 ingest_unit_ARGS   := +frames=dv/tests/cases/frames
 
+# The short case alone, with its own watchdog
+$(eval $(call short_test,ingest_unit,200000))
+
 # Samples per cycle over two 512x288 three-component tiles, latency 1 to 400
 TESTS += ingest_throughput
 ingest_throughput_TOP    := fj_ingest_tb

@@ -14,7 +14,7 @@ rate_unit_TOP         := fj_rate_tb
 rate_unit_F           := dv/tests/rate/tb.f
 rate_unit_CPP         := $(RATE_UNIT_CPP)
 rate_unit_SEEDS       := 1 2 3
-rate_unit_CYCLES      := 3000000
+rate_unit_CYCLES      := 4000000
 rate_unit_ARGS        := $(RATE_X_ALLOW)
 rate_unit_SIMULATORS  := verilator
 
@@ -23,6 +23,6 @@ rate_short_TOP      := fj_rate_tb
 rate_short_F        := dv/tests/rate/tb.f
 rate_short_CPP      := $(RATE_UNIT_CPP)
 rate_short_SEEDS    := 1
-rate_short_CYCLES   := 200000
+rate_short_CYCLES   := 20000
 rate_short_ARGS     := +short=1 $(RATE_X_ALLOW)
 rate_short_BUILD_AS := rate_unit

@@ -6,8 +6,11 @@ sched_unit_TOP    := fj_sched_tb
 sched_unit_F      := dv/tests/sched/tb.f
 sched_unit_CPP    := dv/tests/sched/sched_unit.cpp dv/model/fj_model_frame.cpp
 sched_unit_SEEDS  := 1 2 3
-sched_unit_CYCLES := 3000000
+sched_unit_CYCLES := 1400000
 sched_unit_ARGS   := +mode=unit
+
+# The short case alone, with its own watchdog
+$(eval $(call short_test,sched_unit,2500))
 
 # Admission and dispatch shares for weights 1:1:2:2:4:4:8:8, and a late-starting channel (FAIRNESS lines)
 TESTS += sched_fairness

@@ -13,3 +13,6 @@ t2_unit_CPP    := dv/tests/t2/t2_unit.cpp dv/harness/axi_mem.cpp dv/model/fj_mod
 t2_unit_SEEDS  := 1 2 3
 t2_unit_CYCLES := 3000000
 t2_unit_FOURSTATE_CYCLES := 200000
+
+# The short case alone, with its own watchdog
+$(eval $(call short_test,t2_unit,5000))
