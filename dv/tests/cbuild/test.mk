@@ -6,8 +6,8 @@ cbuild_unit_F      := dv/tests/cbuild/tb.f
 cbuild_unit_CPP    := dv/tests/cbuild/cbuild_unit.cpp dv/harness/axi_mem.cpp dv/model/fj_model_frame.cpp \
   dv/model/fj_model_dwt.cpp dv/model/fj_model_spill.cpp dv/model/fj_model_t2.cpp
 cbuild_unit_SEEDS  := 1 2 3
-cbuild_unit_CYCLES := 3000000
+cbuild_unit_CYCLES := 1000000
 cbuild_unit_ARGS   := +x_control=slot_request
 
 # The short case alone, with its own watchdog
-$(eval $(call short_test,cbuild_unit,200000))
+$(eval $(call short_test,cbuild_unit,12000))

@@ -5,11 +5,11 @@ ingest_unit_F      := dv/tests/ingest/tb.f
 ingest_unit_CPP    := dv/tests/ingest/ingest_unit.cpp dv/harness/axi_mem.cpp dv/model/fj_model_frame.cpp \
   dv/model/fj_model_ingest.cpp
 ingest_unit_SEEDS  := 1 2 3
-ingest_unit_CYCLES := 3000000
+ingest_unit_CYCLES := 1000000
 ingest_unit_ARGS   := +frames=dv/tests/cases/frames
 
 # The short case alone, with its own watchdog
-$(eval $(call short_test,ingest_unit,200000))
+$(eval $(call short_test,ingest_unit,10000))
 
 # Samples per cycle over two 512x288 three-component tiles, latency 1 to 400
 TESTS += ingest_throughput
