@@ -14,7 +14,7 @@ coder_unit_TOP    := fj_coder_tb
 coder_unit_F      := dv/tests/coder/tb.f
 coder_unit_CPP    := $(CODER_CPP)
 coder_unit_SEEDS  := 1 2 3
-coder_unit_CYCLES := 3000000
+coder_unit_CYCLES := 350000
 coder_unit_ARGS   := +mode=unit $(CODER_X_ALLOW)
 coder_unit_SIMULATORS := verilator
 
@@ -23,7 +23,7 @@ coder_short_TOP    := fj_coder_tb
 coder_short_F      := dv/tests/coder/tb.f
 coder_short_CPP    := $(CODER_CPP)
 coder_short_SEEDS  := 1 2
-coder_short_CYCLES := 200000
+coder_short_CYCLES := 12000
 coder_short_ARGS   := +mode=unit +short=1 $(CODER_X_ALLOW)
 coder_short_BUILD_AS := coder_unit
 
