@@ -45,6 +45,13 @@ module fj_t2_order
   localparam int unsigned RawW = CoordW + 22;
   localparam int unsigned KeyW = 2 * VisitW + ComponentW;
 
+  // A pair's index in the stream arrays, with its resolution and component
+  typedef struct packed {
+    logic [StreamW-1:0]    index;
+    logic [LevelW-1:0]     resolution;
+    logic [ComponentW-1:0] component;
+  } stream_t;
+
   typedef enum logic [3:0] {
     S_IDLE    = 4'd0,
     S_SUM     = 4'd1,
@@ -117,19 +124,21 @@ module fj_t2_order
   logic           [NumStreams-1:0]             remaining_q;
 
   // Scan: pick, position, compare
-  logic           [   StreamW-1:0]             lowest_live;
-  logic           [   StreamW-1:0]             lowest_remaining;
+  stream_t                                     lowest_live;
+  stream_t                                     lowest_remaining;
   logic                                        scan_a_q;
-  logic           [   StreamW-1:0]             stream_a_q;
+  stream_t                                     stream_a_q;
   logic           [      RawW-1:0]             raw_x_q;
   logic           [      RawW-1:0]             raw_y_q;
   logic                                        scan_b_q;
-  logic           [   StreamW-1:0]             stream_b_q;
+  stream_t                                     stream_b_q;
   logic           [      KeyW-1:0]             key_b_q;
   logic                                        best_valid_q;
   logic           [      KeyW-1:0]             best_key_q;
-  logic           [   StreamW-1:0]             pick_q;
+  stream_t                                     pick_q;
   logic                                        scan_over;
+  logic           [   StreamW-1:0]             picked;
+  logic           [   StreamW-1:0]             scanned;
 
   // Requests
   logic           [ComponentW-1:0]             pick_component_q;
@@ -374,12 +383,15 @@ module fj_t2_order
   // -------------------------------------------------------------------------
   // Streams: every phase starts each pair at its first precinct
 
-  assign stream_end = kx_q[stream_index(pick_q)] == wide_q[stream_index(pick_q)] - 1'b1;
-  assign row_end    = ky_q[stream_index(pick_q)] == high_q[stream_index(pick_q)] - 1'b1;
+  assign picked = stream_index(pick_q.index);
+  assign scanned = stream_index(lowest_remaining.index);
+
+  assign stream_end = kx_q[picked] == wide_q[picked] - 1'b1;
+  assign row_end = ky_q[picked] == high_q[picked] - 1'b1;
 
   always_comb begin
     live_next = live_q;
-    if (stream_end && row_end) live_next[stream_index(pick_q)] = 1'b0;
+    if (stream_end && row_end) live_next[picked] = 1'b0;
   end
 
   always_ff @(posedge clk) begin
@@ -390,10 +402,10 @@ module fj_t2_order
     end else if (state_q == S_ADVANCE) begin
       live_q <= live_next;
       if (!stream_end) begin
-        kx_q[stream_index(pick_q)] <= kx_q[stream_index(pick_q)] + 1'b1;
+        kx_q[picked] <= kx_q[picked] + 1'b1;
       end else begin
-        kx_q[stream_index(pick_q)] <= '0;
-        ky_q[stream_index(pick_q)] <= ky_q[stream_index(pick_q)] + 1'b1;
+        kx_q[picked] <= '0;
+        ky_q[picked] <= ky_q[picked] + 1'b1;
       end
     end
   end
@@ -402,9 +414,15 @@ module fj_t2_order
   always_comb begin
     lowest_live      = '0;
     lowest_remaining = '0;
-    for (int s = NumStreams - 1; s >= 0; s--) begin
-      if (live_q[s]) lowest_live = StreamW'(s);
-      if (remaining_q[s]) lowest_remaining = StreamW'(s);
+    for (int r = MaxLevels; r >= 0; r--) begin
+      for (int c = NumComponents - 1; c >= 0; c--) begin
+        if (live_q[r*NumComponents+c]) begin
+          lowest_live = '{StreamW'(r * NumComponents + c), LevelW'(r), ComponentW'(c)};
+        end
+        if (remaining_q[r*NumComponents+c]) begin
+          lowest_remaining = '{StreamW'(r * NumComponents + c), LevelW'(r), ComponentW'(c)};
+        end
+      end
     end
   end
 
@@ -427,7 +445,7 @@ module fj_t2_order
       end else if (state_q == S_ADVANCE) begin
         remaining_q <= live_next;
       end else if (state_q == S_SCAN && remaining_q != '0) begin
-        remaining_q[lowest_remaining] <= 1'b0;
+        remaining_q[lowest_remaining.index] <= 1'b0;
       end
       if (state_q == S_EMIT) begin
         best_valid_q <= 1'b0;
@@ -439,20 +457,8 @@ module fj_t2_order
 
   always_ff @(posedge clk) begin
     stream_a_q <= lowest_remaining;
-    raw_x_q <= (RawW'(grid_x0_q[stream_index(
-        lowest_remaining
-    )]) + RawW'(kx_q[stream_index(
-        lowest_remaining
-    )])) << shift_x_q[stream_index(
-        lowest_remaining
-    )];
-    raw_y_q <= (RawW'(grid_y0_q[stream_index(
-        lowest_remaining
-    )]) + RawW'(ky_q[stream_index(
-        lowest_remaining
-    )])) << shift_y_q[stream_index(
-        lowest_remaining
-    )];
+    raw_x_q <= (RawW'(grid_x0_q[scanned]) + RawW'(kx_q[scanned])) << shift_x_q[scanned];
+    raw_y_q <= (RawW'(grid_y0_q[scanned]) + RawW'(ky_q[scanned])) << shift_y_q[scanned];
   end
 
   always_ff @(posedge clk) begin
@@ -463,7 +469,7 @@ module fj_t2_order
     if (visit_x < VisitW'(x0)) visit_x = VisitW'(x0);
     if (visit_y < VisitW'(y0)) visit_y = VisitW'(y0);
     stream_b_q <= stream_a_q;
-    key_b_q    <= {visit_y, visit_x, ComponentW'(stream_a_q % StreamW'(NumComponents))};
+    key_b_q    <= {visit_y, visit_x, stream_a_q.component};
   end
 
   always_ff @(posedge clk) begin
@@ -489,10 +495,10 @@ module fj_t2_order
   // The picked precinct is registered before its requests go out
   always_ff @(posedge clk) begin
     if (state_q == S_LOAD) begin
-      pick_component_q  <= ComponentW'(pick_q % StreamW'(NumComponents));
-      pick_resolution_q <= LevelW'(pick_q / StreamW'(NumComponents));
-      pick_x_q          <= grid_x0_q[stream_index(pick_q)] + kx_q[stream_index(pick_q)];
-      pick_y_q          <= grid_y0_q[stream_index(pick_q)] + ky_q[stream_index(pick_q)];
+      pick_component_q  <= pick_q.component;
+      pick_resolution_q <= pick_q.resolution;
+      pick_x_q          <= grid_x0_q[picked] + kx_q[picked];
+      pick_y_q          <= grid_y0_q[picked] + ky_q[picked];
     end
   end
 
