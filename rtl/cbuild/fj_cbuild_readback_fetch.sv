@@ -29,63 +29,63 @@ module fj_cbuild_readback_fetch
   localparam int unsigned ListPtrW = ChannelChunkW + 1;
   localparam int unsigned ReservedW = ChannelChunkW + ChunkBeatW + 1;
 
-  logic                                     enable_q;
+  logic                                       enable_q;
 
   // Chunk lists
-  logic     [    NumChunks-1:0]             free_q;
-  logic     [   FreeCountW-1:0]             free_count_q;
-  logic                                     above_floors;
+  logic     [    NumChunks-1:0]               free_q;
+  logic     [   FreeCountW-1:0]               free_count_q;
+  logic                                       above_floors;
   logic     [  NumChannels-1:0][ListPtrW-1:0] held;
-  logic     [ChannelChunks-1:0][ChunkW-1:0] list_q        [NumChannels];
-  logic     [     ListPtrW-1:0]             alloc_ptr_q   [NumChannels];
-  logic     [     ListPtrW-1:0]             write_ptr_q   [NumChannels];
-  logic     [     ListPtrW-1:0]             read_ptr_q    [NumChannels];
-  logic     [   ChunkBeatW-1:0]             write_offset_q[NumChannels];
-  logic     [   ChunkBeatW-1:0]             read_offset_q [NumChannels];
-  logic     [    ReservedW-1:0]             reserved_q    [NumChannels];
-  logic     [ ChannelBeatW-1:0]             avail_q       [NumChannels];
-  logic     [  NumChannels-1:0]             alloc_need;
-  logic                                     free_found;
-  logic     [       ChunkW-1:0]             free_index;
-  logic                                     alloc_valid;
-  logic     [  NumChannels-1:0]             alloc_grant;
-  logic     [     ChannelW-1:0]             alloc_channel;
+  logic     [ChannelChunks-1:0][  ChunkW-1:0] list_q        [NumChannels];
+  logic     [     ListPtrW-1:0]               alloc_ptr_q   [NumChannels];
+  logic     [     ListPtrW-1:0]               write_ptr_q   [NumChannels];
+  logic     [     ListPtrW-1:0]               read_ptr_q    [NumChannels];
+  logic     [   ChunkBeatW-1:0]               write_offset_q[NumChannels];
+  logic     [   ChunkBeatW-1:0]               read_offset_q [NumChannels];
+  logic     [    ReservedW-1:0]               reserved_q    [NumChannels];
+  logic     [ ChannelBeatW-1:0]               avail_q       [NumChannels];
+  logic     [  NumChannels-1:0]               alloc_need;
+  logic                                       free_found;
+  logic     [       ChunkW-1:0]               free_index;
+  logic                                       alloc_valid;
+  logic     [  NumChannels-1:0]               alloc_grant;
+  logic     [     ChannelW-1:0]               alloc_channel;
   // verilator lint_off UNUSEDSIGNAL
   // Only the grant vector of the allocation arbiter is used
-  logic     [     ChannelW-1:0]             alloc_index;
+  logic     [     ChannelW-1:0]               alloc_index;
   // verilator lint_on UNUSEDSIGNAL
 
   // Bursts
-  logic     [  NumChannels-1:0]             issue_ok;
-  logic                                     issue_valid;
-  logic     [  NumChannels-1:0]             issue_grant;
-  logic     [     ChannelW-1:0]             issue_channel;
-  logic                                     issue_ready;
-  logic                                     ar_valid_q;
-  logic     [    BeatAddrW-1:0]             ar_beat_q;
-  logic     [      MemLenW-1:0]             ar_len_q;
-  logic     [      MemTagW-1:0]             ar_tag_q;
+  logic     [  NumChannels-1:0]               issue_ok;
+  logic                                       issue_valid;
+  logic     [  NumChannels-1:0]               issue_grant;
+  logic     [     ChannelW-1:0]               issue_channel;
+  logic                                       issue_ready;
+  logic                                       ar_valid_q;
+  logic     [    BeatAddrW-1:0]               ar_beat_q;
+  logic     [      MemLenW-1:0]               ar_len_q;
+  logic     [      MemTagW-1:0]               ar_tag_q;
 
   // Read data
-  logic                                     r_valid_q;
+  logic                                       r_valid_q;
   // verilator lint_off UNUSEDSIGNAL
   // Tags are channel numbers, so the top tag bit stays zero
-  logic     [      MemTagW-1:0]             r_tag_q;
+  logic     [      MemTagW-1:0]               r_tag_q;
   // verilator lint_on UNUSEDSIGNAL
-  logic     [     AxiDataW-1:0]             r_data_q;
-  logic                                     r_error_q;
-  channel_t                                 r_channel;
-  logic     [PrefetchAddrW-1:0]             write_addr;
-  logic     [PrefetchBeats-1:0]             error_q;
+  logic     [     AxiDataW-1:0]               r_data_q;
+  logic                                       r_error_q;
+  channel_t                                   r_channel;
+  logic     [PrefetchAddrW-1:0]               write_addr;
+  logic     [PrefetchBeats-1:0]               error_q;
 
   // Beat reads
-  logic                                     read_turn_q;
-  logic     [ NumFillPorts-1:0]             read_ok;
-  logic                                     read_fire;
-  channel_t                                 read_ch;
-  logic     [PrefetchAddrW-1:0]             read_addr;
-  logic     [ NumFillPorts-1:0]             beat_port_q;
-  logic                                     chunk_done;
+  logic                                       read_turn_q;
+  logic     [ NumFillPorts-1:0]               read_ok;
+  logic                                       read_fire;
+  channel_t                                   read_ch;
+  logic     [PrefetchAddrW-1:0]               read_addr;
+  logic     [ NumFillPorts-1:0]               beat_port_q;
+  logic                                       chunk_done;
 
   always_ff @(posedge clk) begin
     if (!rst_n) enable_q <= 1'b0;

@@ -3,10 +3,10 @@ module fj_cbuild_readback_fetch_chk
   import fj_pkg::*;
   import fj_cbuild_readback_pkg::*;
 (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic [ NumChunks-1:0] free,
-    input logic [FreeCountW-1:0] free_count,
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic [  NumChunks-1:0]                  free,
+    input logic [ FreeCountW-1:0]                  free_count,
     input logic [NumChannels-1:0][ChannelChunkW:0] held
 );
 
@@ -26,8 +26,7 @@ module fj_cbuild_readback_fetch_chk
 
   // Every channel below its floor can still reach it from the free chunks
   a_floors_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      floor_short <= int'(free_count))
+  assert property (@(posedge clk) disable iff (!rst_n) floor_short <= int'(free_count))
   else $error("%m: %0d chunks free, %0d needed for the channel floors", free_count, floor_short);
 
 endmodule
