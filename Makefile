@@ -17,7 +17,7 @@ PYTHON ?= python3
 
 include tools/tools.mk
 
-.PHONY: all versions lint test test-long test-full test-report elab synth mutants FORCE
+.PHONY: all versions lint lint-format test test-long test-full test-report elab synth mutants FORCE
 FORCE:
 
 all: lint test elab
@@ -45,6 +45,7 @@ SLANG_FLAGS := --error-limit 0 -Werror
 
 lint:
 	@status=0; count=0; failed=0; \
+	$(MAKE) --no-print-directory -f $(THIS_MAKEFILE) lint-format || status=1; \
 	if [ -z "$(strip $(LINT_TOPS))" ]; then echo "lint: LINT_TOPS is empty"; exit 1; fi; \
 	for pair in $(LINT_TOPS); do \
 	  top=$${pair%%:*}; list=$${pair#*:}; count=$$((count + 1)); \
@@ -59,7 +60,22 @@ lint:
 	  [ $$ok = 1 ] || failed=$$((failed + 1)); \
 	done; \
 	echo "lint: $$((count - failed)) of $$count builds clean"; \
-	[ $$failed = 0 ]
+	[ $$failed = 0 ] && [ $$status = 0 ]
+
+# Every RTL file must be left unchanged by the formatter at its defaults. With --verify
+# the formatter writes nothing and names each file that it would change. It exits with 0
+# on a file that does not parse, so any message at all fails the check.
+VERIBLE_FORMAT ?= verible-verilog-format
+FORMAT_FILES := $(sort $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.v'))
+
+lint-format:
+	@command -v $(VERIBLE_FORMAT) > /dev/null || { echo "lint: $(VERIBLE_FORMAT) is not installed"; exit 1; }
+	@test -n "$(FORMAT_FILES)" || { echo "lint: no RTL file found under rtl/"; exit 1; }
+	@messages=$$($(VERIBLE_FORMAT) --verify --inplace $(FORMAT_FILES) 2>&1); status=$$?; \
+	if [ $$status = 0 ] && [ -z "$$messages" ]; then \
+	  echo "lint: $(words $(FORMAT_FILES)) RTL files formatted"; \
+	else printf '%s\n' "$$messages"; \
+	  echo "lint: the files named above differ from $(VERIBLE_FORMAT) or do not parse"; exit 1; fi
 
 # Elaboration check on the whole design
 #
