@@ -82,6 +82,7 @@ module fj_cbuild_spill
   logic                                    beat_valid;
   logic                                    beat_ready;
   logic             [   AxiDataW-1:0]      beat_data;
+  logic                                    beat_staged;
   spill_progress_t                         progress_data;
   tile_ref_t                               tile_spilled_data;
   frame_ref_t                              poison_data;
@@ -240,7 +241,8 @@ module fj_cbuild_spill
       .burst      (burst),
       .beat_valid (beat_valid),
       .beat_ready (beat_ready),
-      .beat_data  (beat_data)
+      .beat_data  (beat_data),
+      .beat_staged(beat_staged)
   );
 
   // Bursts and responses
@@ -253,6 +255,7 @@ module fj_cbuild_spill
       .beat_valid        (beat_valid),
       .beat_ready        (beat_ready),
       .beat_data         (beat_data),
+      .beat_staged       (beat_staged),
       .tile_push         (tile_fire),
       .tile_room         (tile_room),
       .tile_ref          (tile_ref),

@@ -1,7 +1,9 @@
 // Sends the spill bursts to fj_mem and turns their responses into progress.
 // Every burst is one nine-beat group with tag 0, so responses return in send
-// order. Each burst's record waits in a FIFO from its address handshake to
-// its response, and the tile it belongs to is the oldest tile not yet spilled.
+// order. A burst's address goes out only once its nine beats are staged, so
+// its data never keeps fj_mem's shared W channel waiting. Each burst's record
+// waits in a FIFO from its address handshake to its response, and the tile it
+// belongs to is the oldest tile not yet spilled.
 module fj_cbuild_spill_issue
   import fj_pkg::*;
   import fj_cbuild_spill_pkg::*;
@@ -14,6 +16,7 @@ module fj_cbuild_spill_issue
     input  logic                              beat_valid,
     output logic                              beat_ready,
     input  logic               [AxiDataW-1:0] beat_data,
+    input  logic                              beat_staged,
     input  logic                              tile_push,
     output logic                              tile_room,
     input  tile_ref_t                         tile_ref,
@@ -30,6 +33,8 @@ module fj_cbuild_spill_issue
   localparam int unsigned RecordDepth = 32;
   localparam int unsigned TileDepth = 2;
   localparam int unsigned CreditW = 5;
+  // The stage holds at most 16 beats
+  localparam int unsigned StagedW = 5;
 
   logic                         enable_q;
   logic                         aw_valid;
@@ -41,6 +46,8 @@ module fj_cbuild_spill_issue
   logic                         w_last;
   logic        [BeatIndexW-1:0] w_beat_q;
   logic        [   CreditW-1:0] w_credit_q;
+  logic        [   StagedW-1:0] staged_q;
+  logic                         staged_group;
   logic                         b_fire;
   tile_ref_t                    tile_head;
   logic                         tile_full;
@@ -74,9 +81,21 @@ module fj_cbuild_spill_issue
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // Address channel. The record FIFO fills only at an address handshake, so
-  // gating valid with its full flag never drops a valid already shown.
-  assign spill_wr.aw_valid = aw_valid && !record_full && enable_q;
+  // Beats staged for bursts whose address has not been taken
+  assign staged_group = staged_q >= StagedW'(GroupBeats);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      staged_q <= '0;
+    end else begin
+      staged_q <= staged_q + StagedW'(beat_staged) - (aw_fire ? StagedW'(GroupBeats) : '0);
+    end
+  end
+
+  // Address channel. The record FIFO fills only at an address handshake and
+  // the staged count falls only there, so gating valid with them never drops
+  // a valid already shown.
+  assign spill_wr.aw_valid = aw_valid && staged_group && !record_full && enable_q;
   assign spill_wr.aw_addr  = aw_burst.addr;
   assign spill_wr.aw_len   = MemLenW'(GroupBeats - 1);
   assign spill_wr.aw_tag   = '0;

@@ -19,7 +19,8 @@ module fj_cbuild_spill_stage
     output burst_t                     burst,
     output logic                       beat_valid,
     input  logic                       beat_ready,
-    output logic        [AxiDataW-1:0] beat_data
+    output logic        [AxiDataW-1:0] beat_data,
+    output logic                       beat_staged
 );
 
   localparam int unsigned QueueDepth = 4;
@@ -175,5 +176,7 @@ module fj_cbuild_spill_stage
       .almost_full()
   );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  assign beat_staged = source_valid_q;
 
 endmodule

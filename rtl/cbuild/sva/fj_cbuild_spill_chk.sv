@@ -134,6 +134,12 @@ module fj_cbuild_spill_chk
                    w_last == (w_beat_q == int'(burst_len_q[w_burst_q%BurstSlots])))
   else $error("%m: burst %0d has a beat count other than len + 1", w_burst_q);
 
+  // Memory client rule: from the cycle after its address is taken, a burst
+  // offers a beat in every cycle until its last is taken
+  a_w_unbroken :
+  assert property (@(posedge clk) disable iff (!rst_n) w_burst_q < aw_count_q |-> w_valid)
+  else $error("%m: burst %0d holds back its data after its address", w_burst_q);
+
   // Tile areas in address order: the oldest tile whose last burst is not yet sent
   addr_t           area_base_q [TileSlots];
   longint unsigned area_size_q [TileSlots];
