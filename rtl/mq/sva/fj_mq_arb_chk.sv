@@ -128,6 +128,23 @@ module fj_mq_arb_chk
       w_valid && w_ready && !w_last |-> beat_count < AxiMaxBeats - 1)
   else $error("%m: burst longer than 16 beats");
 
+  // Memory client rule: once an address is taken, the beats it still owes
+  // are offered in every cycle until its last. Beats sent ahead count as paid.
+  int beats_owed_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beats_owed_q <= 0;
+    end else begin
+      beats_owed_q <= beats_owed_q + (aw_valid && aw_ready ? int'(aw_len) + 1 : 0) -
+          (w_valid && w_ready ? 1 : 0);
+    end
+  end
+
+  a_data_held :
+  assert property (@(posedge clk) disable iff (!rst_n) beats_owed_q > 0 |-> w_valid)
+  else $error("%m: %0d beats of an accepted address held back", beats_owed_q);
+
   a_grants :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       wr_req_ready
