@@ -124,6 +124,16 @@ fj_mem gives each client a range of AXI IDs (client in bits 5:4, tag in bits
 with the same ID, so the pieces complete in order and the client never sees
 the split. Writes are granted a whole burst at a time.
 
+fj_mem serves W data in the order the write addresses were accepted, so one
+client whose data lagged its address would hold the W channel for every other
+writer. A write client therefore raises aw_valid only once it holds every beat
+of the burst, in its own buffer or already taken by fj_mem's write port, and
+from the cycle after the address handshake it offers a beat in every cycle
+until the burst's last is taken. The coefficient spill counts the beats staged
+for its next burst, and the coders and fj_out queue a burst only behind its
+data. The bound checker of fj_mem asserts this rule at each write port, and
+that the W stage never waits on the client at its head.
+
 Response beats are never held back. A read client issues a request only when
 its own buffer has room for the whole burst, and every client keeps r_ready
 and b_ready high out of reset. fj_mem therefore keeps RREADY and BREADY high

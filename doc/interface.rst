@@ -317,7 +317,8 @@ beats (``awsize`` and ``arsize`` are 4), addresses are 16-byte aligned, and a
 burst has 1 to 16 beats. No burst crosses a 4 KiB boundary. At most 32 read
 bursts and 16 write bursts are outstanding. Write data of each burst follows
 the order of the write addresses, with no interleaving, and never precedes its
-burst's address.
+burst's address. From the second cycle after a write address is accepted until
+the last beat of its burst is accepted, ``wvalid`` is high.
 
 The ID tells which part of the block issued a transaction: bits 5:4 are the
 client and bits 3:0 the client's own tag.

@@ -399,11 +399,11 @@ class MemBench : public fj::Agent {
     set_bits(top_.wr_aw_len, c * kLenW, kLenW, request.burst.beats - 1);
     set_bits(top_.wr_aw_tag, c * kTagW, kTagW, request.burst.tag);
 
-    // W beats of bursts whose AW has been accepted, in order
-    bool w_valid = false;
-    if (!w_queue_[c].empty()) {
-      if (!w_presented_[c]) w_presented_[c] = !rng_.chance(knobs_.request_gap);
-      w_valid = w_presented_[c];
+    // W beats of bursts whose AW has been accepted, in order. A client holds a
+    // burst's data before it issues the address, so it offers a beat in every
+    // cycle until the burst's last is taken.
+    const bool w_valid = !w_queue_[c].empty();
+    if (w_valid) {
       const Burst& burst = w_queue_[c].front();
       set_beat(top_.wr_w_data, c, burst.data[w_beat_[c]]);
       set_bits(top_.wr_w_strb, c * kStrbW, kStrbW, burst.strobe[w_beat_[c]]);
@@ -416,7 +416,6 @@ class MemBench : public fj::Agent {
   void commit_write_client(unsigned c) {
     Request& request = write_request_[c];
     if (get_bits(top_.wr_w_valid, c, 1) && get_bits(top_.wr_w_ready, c, 1)) {
-      w_presented_[c] = false;
       ++stats_.write_beats;
       if (++w_beat_[c] == w_queue_[c].front().beats) {
         w_queue_[c].pop_front();
@@ -532,7 +531,6 @@ class MemBench : public fj::Agent {
   std::array<std::deque<Burst>, kWriteClients> writes_;
   std::array<std::deque<Burst>, kWriteClients> w_queue_;
   std::array<unsigned, kWriteClients> w_beat_{};
-  std::array<bool, kWriteClients> w_presented_{};
   uint64_t axi_aw_seen_ = 0;
   uint64_t axi_w_bursts_ = 0;
   bool axi_w_open_ = false;

@@ -60,7 +60,10 @@ bind fj_mem fj_mem_write_chk u_write_chk (
     .m_axi_bready    (m_axi_bready),
     .m_axi_bid       (m_axi_bid),
     .m_axi_bresp     (m_axi_bresp),
-    .command_in_ready(u_write.u_command_fifo.in_ready)
+    .command_in_ready(u_write.u_command_fifo.in_ready),
+    .command_valid   (u_write.command_valid),
+    .beat_room       (u_write.axi_beat_ready),
+    .beat_push       (u_write.beat_push)
 );
 
 bind fj_mem_issue fj_mem_issue_chk #(

@@ -35,7 +35,10 @@ module fj_mem_write_chk
     input logic                                      m_axi_bready,
     input logic  [         AxiIdW-1:0]               m_axi_bid,
     input logic  [                1:0]               m_axi_bresp,
-    input logic                                      command_in_ready
+    input logic                                      command_in_ready,
+    input logic                                      command_valid,
+    input logic                                      beat_room,
+    input logic                                      beat_push
 );
 
   localparam int unsigned BeatShift = $clog2(BeatBytes);
@@ -170,6 +173,58 @@ module fj_mem_write_chk
   a_command_room :
   assert property (@(posedge clk) disable iff (!rst_n) aw_fire |-> command_in_ready)
   else $error("%m: W order queue pushed while full");
+
+  // Client write data
+  // A client issues a burst's address only once it holds the whole burst, so
+  // from the cycle after the address handshake until its last beat is taken
+  // it offers a beat in every cycle. Beats offered ahead of the address count
+  // as held. The W stage then never waits on the client at its head, and no
+  // client can hold the shared W channel for the others.
+  int beats_owed_q[NumWriteClients];
+
+  for (genvar client = 0; client < NumWriteClients; client++) begin : g_client_owed
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        beats_owed_q[client] <= 0;
+      end else begin
+        beats_owed_q[client] <= beats_owed_q[client] +
+            (client_aw_fire[client] ? int'(client_aw_len[client]) + 1 : 0) -
+            (client_w_fire[client] ? 1 : 0);
+      end
+    end
+
+    a_client_data_held :
+    assert property (@(posedge clk) disable iff (!rst_n) beats_owed_q[client] > 0 |-> client_w_valid[client])
+    else
+      $error(
+          "%m: write client %0d holds back %0d beats of an accepted address",
+          client,
+          beats_owed_q[client]
+      );
+  end
+
+  a_w_stage_fed :
+  assert property (@(posedge clk) disable iff (!rst_n) command_valid && beat_room |-> beat_push)
+  else $error("%m: W stage waits on the data of the client at its head");
+
+  // At the master port, WVALID is high from the second cycle after a write
+  // address is accepted until the last beat of its burst is taken
+  logic [AxiLenW:0] aw_beats_q;
+  int               axi_beats_owed_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_beats_q       <= '0;
+      axi_beats_owed_q <= 0;
+    end else begin
+      aw_beats_q       <= aw_fire ? {1'b0, m_axi_awlen} + 1'b1 : '0;
+      axi_beats_owed_q <= axi_beats_owed_q + int'(aw_beats_q) - (w_fire ? 1 : 0);
+    end
+  end
+
+  a_w_unbroken :
+  assert property (@(posedge clk) disable iff (!rst_n) axi_beats_owed_q > 0 |-> m_axi_wvalid)
+  else $error("%m: WVALID low with %0d beats of accepted addresses due", axi_beats_owed_q);
 
   // Outstanding bursts
   logic [OutstandingW-1:0] outstanding_q;
