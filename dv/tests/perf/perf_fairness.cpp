@@ -1,35 +1,20 @@
-// Fairness of coder work with the activity monitor, on the load of top_multi's fairness case
+// Fairness of coder work with the activity monitor, on the shared fairness load of multi_fairness
 #include <algorithm>
 #include <cinttypes>
 #include <cmath>
 #include <cstdint>
 #include <cstdio>
-#include <deque>
-#include <map>
 #include <string>
 #include <vector>
 
-#include "../top/lossy_cases.h"
 #include "../top/top_bench.h"
-#include "Vfj_top.h"
-#include "axi_mem.h"
-#include "axil_driver.h"
-#include "fj_model_codestream.h"
-#include "fj_model_encoder.h"
-#include "fj_model_frame.h"
-#include "fj_regs.h"
 #include "perf_jobs.h"
 #include "sim.h"
 #include "verilated.h"
 
-// The fairness load and its traffic come from top_multi itself, so that both tests run the same
-// case. Its main() is renamed here, because this file has its own.
-#define main top_multi_main
-#include "../top_multi/top_multi.cpp"
-#undef main
-
 namespace {
 
+using namespace fj::top;
 using fj::perf::CoderJob;
 
 constexpr double kLimit = 0.05;
@@ -168,22 +153,19 @@ void check_shares(fj::Sim<Top>& sim, const FairnessLoad& load) {
 
 int main(int argc, char** argv) {
   fj::Sim<Top> sim("perf_fairness", argc, argv, 20000000);
-  Top& top = sim.top();
   std::string folder = "dv/tests/cases/frames";
   sim.plusarg("frames", folder);
 
   Rig rig(sim);
-  WriteWatch writes(top);
   sim.reset(10);
 
   Bench bench(sim, rig.memory, rig.axil, folder);
-  Context context{sim, rig.memory, rig.axil, rig.watch, writes, bench, true, true, 0xff};
   bench.start();
   set_all_rings(bench);
 
-  const FairnessLoad load = fairness_load(context);
+  const FairnessLoad load = fairness_load(bench);
   fj::perf::coder_jobs().clear();
-  if (!bench.failed()) fairness_traffic(context, load);
+  if (!bench.failed()) fairness_traffic(bench, load);
   if (!bench.failed()) check_shares(sim, load);
 
   bench.report();

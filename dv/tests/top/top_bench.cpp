@@ -608,4 +608,65 @@ void Bench::report() const {
                 static_cast<double>(stream_samples_) / static_cast<double>(stream_cycles_));
 }
 
+void set_all_rings(Bench& bench, uint32_t size) {
+  for (unsigned c = 0; c < kChannels; ++c) bench.set_ring(size, c);
+}
+
+FairnessLoad fairness_load(Bench& bench) {
+  fj::Sim<Top>& sim = bench.sim();
+  FairnessLoad load;
+  uint64_t per_weight = 2;
+  sim.plusarg("fair_frames", per_weight);
+  const model::Frame& frame = bench.frame("zoneplate_256x160_gray10");
+  load.lanes.resize(kChannels);
+  for (unsigned c = 0; c < kChannels; ++c) {
+    model::EncoderConfig config = lossless_config(frame, 2, true);
+    config.set_frame(64, 64);
+    config.set_tile(64, 64);
+    // jobs of about a third of a mean block, so that dispatch and not admission sets the shares
+    config.at(FJ_CFG_SCHED) =
+        load.weights[c] | (2u << FJ_CFG_SCHED_COMMON_CAP_SHIFT) | (2500u << FJ_CFG_SCHED_JOB_CAP_SHIFT);
+    FrameJob job = bench.prepare("zoneplate_256x160_gray10", config,
+                                 "ch" + std::to_string(c) + " w" + std::to_string(load.weights[c]), c);
+    // one prepared frame queued again and again, each time under a tag of its own
+    for (unsigned k = 0; k < per_weight * load.weights[c] + 1; ++k) {
+      load.lanes[c].push_back(job);
+      load.lanes[c].back().tag = 0x10000u + (c << 12) + k;
+    }
+    load.blocks_per_frame = static_cast<int64_t>(job.expected.tiles.front().blocks.size());
+    load.total += load.lanes[c].size();
+  }
+  return load;
+}
+
+void fairness_traffic(Bench& bench, const FairnessLoad& load) {
+  fj::Sim<Top>& sim = bench.sim();
+  const std::vector<std::deque<FrameJob>>& lanes = load.lanes;
+  bench.on_good_frame(nullptr);
+  std::vector<std::deque<FrameJob>> pending = lanes;
+  size_t finished = 0;
+  const uint64_t limit = sim.cycle() + load.total * Bench::frame_cycle_limit(lanes[0].front());
+  while (!bench.failed() && finished < load.total) {
+    for (unsigned c = 0; c < kChannels; ++c) {
+      if (pending[c].empty() || bench.outstanding(c) >= kQueueDepth - 1) continue;
+      // the configuration is applied with the first frame and kept for the rest
+      const bool first = pending[c].size() == lanes[c].size();
+      const uint32_t status = bench.read(channel_register(c, FJ_CH_STATUS));
+      if (first && (status & FJ_CH_STATUS_PENDING_MASK) != 0) continue;
+      bench.push(pending[c].front(), first);
+      pending[c].pop_front();
+    }
+    bench.service_pending();
+    for (unsigned c = 0; c < kChannels; ++c) {
+      uint32_t tag = 0;
+      while (bench.service().has_entry(c) && bench.finish_next(c, 1, &tag)) ++finished;
+    }
+    if (sim.cycle() > limit) {
+      bench.fail("fairness run still busy after %" PRIu64 " cycles", limit);
+      return;
+    }
+    sim.step(32);
+  }
+}
+
 }  // namespace fj::top

@@ -3,6 +3,7 @@
 
 #include <cstdarg>
 #include <cstdint>
+#include <deque>
 #include <functional>
 #include <map>
 #include <string>
@@ -256,5 +257,22 @@ class Bench {
   unsigned reconstructions_ = 0;
   uint64_t blocks_checked_ = 0;
 };
+
+// Every channel's rings, pointers at zero
+void set_all_rings(Bench& bench, uint32_t size = kDefaultRing);
+
+// Weights 1:1:2:2:4:4:8:8, every channel backlogged with the same frames, queues in proportion to
+// the weights; +fair_frames=k queues k frames per unit of weight
+struct FairnessLoad {
+  unsigned weights[kChannels] = {1, 1, 2, 2, 4, 4, 8, 8};
+  std::vector<std::deque<FrameJob>> lanes;
+  int64_t blocks_per_frame = 0;
+  size_t total = 0;
+};
+
+FairnessLoad fairness_load(Bench& bench);
+
+// Every channel's frames pushed as its queue takes them, until all are done
+void fairness_traffic(Bench& bench, const FairnessLoad& load);
 
 }  // namespace fj::top

@@ -251,11 +251,6 @@ FrameJob lossy_job(Context& t, const fj::lossy::LossyCase& lossy, unsigned chann
   return job;
 }
 
-// Every channel's rings, pointers at zero
-void set_all_rings(Bench& bench, uint32_t size = kDefaultRing) {
-  for (unsigned c = 0; c < kChannels; ++c) bench.set_ring(size, c);
-}
-
 // Eight channels, each its own configuration, one frame each
 std::vector<std::deque<FrameJob>> mixed_round(Context& t, unsigned turn) {
   std::vector<std::deque<FrameJob>> lanes(kChannels);
@@ -772,89 +767,16 @@ FairnessFigures fairness_windows(const std::vector<WriteWatch::Burst>& bursts, c
   return figures;
 }
 
-// Weights 1:1:2:2:4:4:8:8, every channel backlogged with the same frames, queues in proportion to
-// the weights; +fair_frames=k queues k frames per unit of weight
-struct FairnessLoad {
-  unsigned weights[kChannels] = {1, 1, 2, 2, 4, 4, 8, 8};
-  std::vector<std::deque<FrameJob>> lanes;
-  int64_t blocks_per_frame = 0;
-  size_t total = 0;
-};
-
-FairnessLoad fairness_load(Context& t) {
-  Bench& bench = t.bench;
-  fj::Sim<Top>& sim = t.sim;
-  FairnessLoad load;
-  const unsigned* weights = load.weights;
-  uint64_t per_weight = 2;
-  sim.plusarg("fair_frames", per_weight);
-  const model::Frame& frame = bench.frame("zoneplate_256x160_gray10");
-  std::vector<std::deque<FrameJob>>& lanes = load.lanes;
-  lanes.resize(kChannels);
-  int64_t& blocks_per_frame = load.blocks_per_frame;
-  size_t& total = load.total;
-  for (unsigned c = 0; c < kChannels; ++c) {
-    model::EncoderConfig config = lossless_config(frame, 2, true);
-    config.set_frame(64, 64);
-    config.set_tile(64, 64);
-    // jobs of about a third of a mean block, so that dispatch and not admission sets the shares
-    config.at(FJ_CFG_SCHED) = weights[c] | (2u << FJ_CFG_SCHED_COMMON_CAP_SHIFT) | (2500u << FJ_CFG_SCHED_JOB_CAP_SHIFT);
-    FrameJob job = bench.prepare("zoneplate_256x160_gray10", config, "ch" + std::to_string(c) + " w" +
-                                 std::to_string(weights[c]), c);
-    // one prepared frame queued again and again, each time under a tag of its own
-    for (unsigned k = 0; k < per_weight * weights[c] + 1; ++k) {
-      lanes[c].push_back(job);
-      lanes[c].back().tag = 0x10000u + (c << 12) + k;
-    }
-    blocks_per_frame = static_cast<int64_t>(job.expected.tiles.front().blocks.size());
-    total += lanes[c].size();
-  }
-  return load;
-}
-
-// Every channel's frames pushed as its queue takes them, until all are done
-void fairness_traffic(Context& t, const FairnessLoad& load) {
-  Bench& bench = t.bench;
-  fj::Sim<Top>& sim = t.sim;
-  const std::vector<std::deque<FrameJob>>& lanes = load.lanes;
-  const size_t total = load.total;
-  bench.on_good_frame(nullptr);
-  std::vector<std::deque<FrameJob>> pending = lanes;
-  size_t finished = 0;
-  const uint64_t limit = sim.cycle() + total * Bench::frame_cycle_limit(lanes[0].front());
-  while (!bench.failed() && finished < total) {
-    for (unsigned c = 0; c < kChannels; ++c) {
-      if (pending[c].empty() || bench.outstanding(c) >= kQueueDepth - 1) continue;
-      // the configuration is applied with the first frame and kept for the rest
-      const bool first = pending[c].size() == lanes[c].size();
-      const uint32_t status = bench.read(channel_register(c, FJ_CH_STATUS));
-      if (first && (status & FJ_CH_STATUS_PENDING_MASK) != 0) continue;
-      bench.push(pending[c].front(), first);
-      pending[c].pop_front();
-    }
-    bench.service_pending();
-    for (unsigned c = 0; c < kChannels; ++c) {
-      uint32_t tag = 0;
-      while (bench.service().has_entry(c) && bench.finish_next(c, 1, &tag)) ++finished;
-    }
-    if (sim.cycle() > limit) {
-      bench.fail("fairness run still busy after %" PRIu64 " cycles", limit);
-      return;
-    }
-    sim.step(32);
-  }
-}
-
 void fairness_case(Context& t) {
   Bench& bench = t.bench;
   fj::Sim<Top>& sim = t.sim;
-  const FairnessLoad load = fairness_load(t);
+  const FairnessLoad load = fairness_load(bench);
   const unsigned* weights = load.weights;
   const int64_t blocks_per_frame = load.blocks_per_frame;
   const size_t total = load.total;
   t.writes.clear();
   t.writes.record = true;
-  fairness_traffic(t, load);
+  fairness_traffic(bench, load);
   t.writes.record = false;
   if (bench.failed()) return;
 
