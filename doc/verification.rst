@@ -242,7 +242,8 @@ Tests
        its coded ring, which is equal work where every channel codes the same
        frames, over sliding windows of 256 blocks' beats while every channel
        has blocks, and ``multi_throughput`` prints the input samples per
-       cycle.
+       cycle. ``multi_sample_blocks`` codes a 96 x 64 frame of one-sample
+       blocks (6,144 blocks in one tile).
    * - ``perf_lossless4``, ``perf_lossless1``, ``perf_lossy4``,
        ``perf_lossy1``, ``perf_fairness``
      - fj_top with an activity monitor bound in from a testbench-only file
@@ -273,6 +274,15 @@ Tests
        saturation and load. ``codestream_selftest`` spreads blocks over four
        layers with tile-parts, small precincts, every order, 4:2:2, RCT and
        gray, odd origins and several tiles.
+
+Every run ends at its cycle watchdog (``_CYCLES``), and the top-level benches
+add two of their own. A frame must complete within 400,000 cycles plus 60 for
+each input sample and 400 for each code-block, and a run of several channels
+fails once no frame has completed for 150,000 cycles plus 400 for each
+code-block of the frames in flight. Rate control and the packet builder spend
+about 96 and 44 cycles on a block, whatever its size, one after the other, so
+the block term allows nearly three times that. It matters for small precincts,
+where a 96 x 64 frame of one-sample blocks has 6,144 blocks.
 
 Runs in CI
 ----------

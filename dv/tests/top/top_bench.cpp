@@ -277,7 +277,22 @@ void Bench::finish(unsigned channel, uint32_t tag, uint64_t cycle_limit) {
 // A CONFIG frame completes at its start
 uint64_t Bench::frame_cycle_limit(const FrameJob& job) {
   if (job.expected_status == kConfig) return 20000;
-  return 400000 + 60 * static_cast<uint64_t>(std::max<int64_t>(job.expected.samples, 0));
+  const uint64_t samples = static_cast<uint64_t>(std::max<int64_t>(job.expected.samples, 0));
+  const uint64_t blocks = static_cast<uint64_t>(frame_blocks(job));
+  return 400000 + 60 * samples + kBlockCycles * blocks;
+}
+
+int64_t Bench::frame_blocks(const FrameJob& job) {
+  int64_t blocks = 0;
+  for (const model::EncodedTile& tile : job.expected.tiles) blocks += static_cast<int64_t>(tile.blocks.size());
+  return blocks;
+}
+
+int64_t Bench::blocks_in_flight() const {
+  int64_t blocks = 0;
+  for (const Channel& state : channels_)
+    for (const auto& [tag, job] : state.outstanding) blocks += frame_blocks(job);
+  return blocks;
 }
 
 void Bench::run_one(const FrameJob& job) {

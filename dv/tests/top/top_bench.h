@@ -34,8 +34,15 @@ constexpr uint32_t kPlaneBase = 0x10000000u;
 constexpr uint32_t kCoefBase = 0x20000000u;
 constexpr uint32_t kCodedBase = 0x30000000u;
 constexpr uint32_t kOutBase = 0x40000000u;
-constexpr uint32_t kScratchBytes = 16u << 20;
+// 32 MiB holds the coded ring of a 96x64 frame of one-sample blocks (6,144 blocks of 3,584
+// bytes with BLOCK32)
+constexpr uint32_t kScratchBytes = 32u << 20;
 constexpr uint32_t kDefaultRing = 1u << 20;
+
+// Cycles that one code-block may add to a frame's watchdogs. Rate control and the packet builder
+// take about 96 and 44 cycles a block one after the other, whatever its size, so this allows for
+// nearly three times that.
+constexpr uint64_t kBlockCycles = 400;
 
 // Holds any lossless codestream of the test set; below 2^31, so the adaptation's target needs no 33rd bit
 constexpr uint32_t kLosslessBudget = 1u << 26;
@@ -186,7 +193,11 @@ class Bench {
   // Waits for the next completion entry of a channel and checks it against its frame
   bool finish_next(unsigned channel, uint64_t cycle_limit, uint32_t* tag);
   void finish(unsigned channel, uint32_t tag, uint64_t cycle_limit);
+  // Cycles a frame may take alone: 400,000, 60 a sample and kBlockCycles a code-block
   static uint64_t frame_cycle_limit(const FrameJob& job);
+  static int64_t frame_blocks(const FrameJob& job);
+  // Code-blocks of the frames pushed and not completed, on every channel
+  int64_t blocks_in_flight() const;
 
   // One frame alone, then its events and the channel threshold
   void run_one(const FrameJob& job);

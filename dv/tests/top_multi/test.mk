@@ -109,3 +109,16 @@ multi_throughput_OUTSIDE_CI := 1
 MODEL_TESTS += codestream_selftest
 codestream_selftest_CPP := dv/tests/top_multi/codestream_selftest.cpp dv/gen/ffdecode.cpp $(TOP_MODEL_CPP)
 codestream_selftest_SEEDS := 1 2 3
+
+# A 96x64 frame of one-sample blocks (6,144 blocks in one tile) against the model; prints its cycles
+# beside its watchdog limit
+TESTS += multi_sample_blocks
+multi_sample_blocks_TOP        := fj_top
+multi_sample_blocks_F          := dv/tests/top/tb.f
+multi_sample_blocks_CPP        := $(TOP_MULTI_CPP)
+multi_sample_blocks_BUILD_AS   := multi_short
+multi_sample_blocks_SEEDS      := 1
+multi_sample_blocks_CYCLES     := 6000000
+multi_sample_blocks_ARGS       := $(TOP_MULTI_ARGS)
+multi_sample_blocks_SIMULATORS := verilator
+multi_sample_blocks_OUTSIDE_CI := 1

@@ -114,7 +114,8 @@ void run_channels(Context& t, std::vector<std::deque<FrameJob>> lanes, Traffic* 
   for (unsigned c = 0; c < lanes.size(); ++c)
     if ((t.channels >> c & 1u) == 0) lanes[c].clear();
 
-  // a stalled channel is named long before the cycle limit of all frames would end the run
+  // A stalled channel is named long before the cycle limit of all frames would end the run. The
+  // next completion can wait for every block in flight, so each adds kBlockCycles to the wait.
   constexpr uint64_t kStall = 150000;
   uint64_t progress = sim.cycle();
   size_t completions = 0;
@@ -148,7 +149,8 @@ void run_channels(Context& t, std::vector<std::deque<FrameJob>> lanes, Traffic* 
       std::printf("\n");
       std::fflush(stdout);
     }
-    if (sim.cycle() > limit || sim.cycle() > progress + kStall) {
+    const uint64_t stall = kStall + kBlockCycles * static_cast<uint64_t>(bench.blocks_in_flight());
+    if (sim.cycle() > limit || sim.cycle() > progress + stall) {
       for (unsigned c = 0; c < kChannels; ++c)
         if (bench.outstanding(c) > 0)
           std::printf("channel %u: %zu frames outstanding, CH_STATUS 0x%08x\n", c, bench.outstanding(c),
@@ -868,6 +870,58 @@ void throughput_case(Context& t) {
               static_cast<double>(samples) / static_cast<double>(cycles));
 }
 
+// Precinct exponents that give every subband blocks of 2^size samples a side: size at resolution 0
+// and size + 1 above, because the block size above resolution 0 is one below the precinct's
+void set_block_size(model::EncoderConfig& config, unsigned size) {
+  const uint32_t lowest = size * 0x11u;
+  const uint32_t above = (size + 1) * 0x11u;
+  config.at(FJ_CFG_PRECINCT0) = above * 0x01010100u | lowest;
+  config.at(FJ_CFG_PRECINCT1) = above * 0x0101u;
+}
+
+// Largest code-block side of the model's frame
+int64_t largest_block_side(const FrameJob& job) {
+  int64_t side = 0;
+  for (const model::EncodedTile& tile : job.expected.tiles)
+    for (const model::EncodedBlock& block : tile.blocks)
+      side = std::max({side, block.layout.area.width(), block.layout.area.height()});
+  return side;
+}
+
+void print_frame_cycles(const Traffic& traffic, const std::vector<std::deque<FrameJob>>& lanes) {
+  for (const std::deque<FrameJob>& lane : lanes)
+    for (const FrameJob& job : lane) {
+      const auto found = traffic.latency.find(job.tag);
+      if (found == traffic.latency.end()) continue;
+      std::printf("frame %s: %" PRId64 " blocks, %" PRId64 " samples, %" PRIu64
+                  " cycles from push to completion, limit %" PRIu64 "\n",
+                  job.label.c_str(), Bench::frame_blocks(job), job.expected.samples, found->second,
+                  Bench::frame_cycle_limit(job));
+    }
+}
+
+// A 96x64 frame of one-sample blocks, the smallest the precinct exponents allow, at five levels:
+// 6,144 blocks in one tile, so the frame runs far longer than the fixed part of the watchdogs
+void sample_blocks_case(Context& t) {
+  Bench& bench = t.bench;
+  const char* name = "checker_96x64_gray8";
+  // BLOCK32, because the scratch rings are sized by the nominal block
+  model::EncoderConfig config = lossless_config(bench.frame(name), 5, true);
+  set_block_size(config, 0);
+  std::vector<std::deque<FrameJob>> lanes(kChannels);
+  lanes[0].push_back(bench.prepare(name, config, "ch0 one-sample blocks " + std::string(name), 0));
+  const FrameJob& job = lanes[0].front();
+  t.sim.check(job.expected.status == model::FrameStatus::kOk && largest_block_side(job) == 1 &&
+                  Bench::frame_blocks(job) == job.expected.samples,
+              "%s: the model codes %" PRId64 " blocks of up to %" PRId64 " samples a side for %" PRId64
+              " samples, status %u %s",
+              job.label.c_str(), Bench::frame_blocks(job), largest_block_side(job), job.expected.samples,
+              job.expected_status, job.expected.reason.c_str());
+  Traffic traffic;
+  run_channels(t, lanes, &traffic);
+  print_frame_cycles(traffic, lanes);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -933,6 +987,9 @@ int main(int argc, char** argv) {
     fairness_case(context);
   } else if (test == "multi_throughput") {
     throughput_case(context);
+  } else if (test == "multi_sample_blocks") {
+    sample_blocks_case(context);
+
   } else {
     sim.error("unknown test %s", test.c_str());
   }
