@@ -243,7 +243,11 @@ Tests
        frames, over sliding windows of 256 blocks' beats while every channel
        has blocks, and ``multi_throughput`` prints the input samples per
        cycle. ``multi_sample_blocks`` codes a 96 x 64 frame of one-sample
-       blocks (6,144 blocks in one tile).
+       blocks (6,144 blocks in one tile), and ``multi_small_blocks`` codes
+       frames of 4 x 4 blocks on four channels, 5/3 and 9/7, some cut into
+       jobs of one plane, with every write response 400 cycles late, so that
+       many blocks are fetched between one block's last fetch and its done
+       report.
    * - ``perf_lossless4``, ``perf_lossless1``, ``perf_lossy4``,
        ``perf_lossy1``, ``perf_fairness``
      - fj_top with an activity monitor bound in from a testbench-only file

@@ -215,7 +215,9 @@ void AxiMem::match_write_data(uint64_t cycle) {
                    beat.last);
     write.beats.push_back(beat);
     if (write.beats.size() == write.request.beats) {
-      write.request.due = cycle + 1 + rng_.range(config_.min_latency, config_.max_latency);
+      const bool own_range = config_.max_write_latency != 0;
+      write.request.due = cycle + 1 + rng_.range(own_range ? config_.min_write_latency : config_.min_latency,
+                                                 own_range ? config_.max_write_latency : config_.max_latency);
       writes_done_.push_back(write);
       write_addresses_.pop_front();
     }

@@ -112,6 +112,8 @@ struct AxiClient {
 struct AxiMemConfig {
   unsigned min_latency = 1;    // cycles from the last request beat to the first response
   unsigned max_latency = 400;  // drawn uniformly per transaction
+  unsigned min_write_latency = 0;  // the write responses' own range, where max_write_latency is set
+  unsigned max_write_latency = 0;
   double awready_stall = 0.2;  // chance that a ready is low in a cycle
   double wready_stall = 0.2;
   double arready_stall = 0.2;

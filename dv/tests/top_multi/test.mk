@@ -122,3 +122,17 @@ multi_sample_blocks_CYCLES     := 6000000
 multi_sample_blocks_ARGS       := $(TOP_MULTI_ARGS)
 multi_sample_blocks_SIMULATORS := verilator
 multi_sample_blocks_OUTSIDE_CI := 1
+
+# Frames of 4x4 blocks on four channels, 5/3 and 9/7, some cut into jobs of one plane, with every
+# write response 400 cycles late, so that many blocks are fetched between one block's last fetch and its
+# done report
+TESTS += multi_small_blocks
+multi_small_blocks_TOP        := fj_top
+multi_small_blocks_F          := dv/tests/top/tb.f
+multi_small_blocks_CPP        := $(TOP_MULTI_CPP)
+multi_small_blocks_BUILD_AS   := multi_short
+multi_small_blocks_SEEDS      := 1 2
+multi_small_blocks_CYCLES     := 6000000
+multi_small_blocks_ARGS       := $(TOP_MULTI_ARGS)
+multi_small_blocks_SIMULATORS := verilator
+multi_small_blocks_OUTSIDE_CI := 1

@@ -922,6 +922,84 @@ void sample_blocks_case(Context& t) {
   print_frame_cycles(traffic, lanes);
 }
 
+// Blocks of 4x4 on four channels, 5/3 and 9/7, with every write response 400 cycles late. A coder
+// fetches such a block in a few cycles and its done report waits for the write responses, so
+// many blocks are fetched between one block's last fetch and its done report. Every codestream
+// must match the model, and the bench parses every block into exactly one packet of its channel's
+// codestream. Channels 1 and 2 cut their blocks into jobs of about one plane.
+constexpr uint32_t kPlaneJobCap = 20;
+
+void small_blocks_case(Context& t) {
+  Bench& bench = t.bench;
+  fj::Sim<Top>& sim = t.sim;
+  std::vector<std::deque<FrameJob>> lanes(kChannels);
+  for (unsigned round = 0; round < 2; ++round) {
+    {
+      model::EncoderConfig config = lossless_config(bench.frame("testsrc2_96x64_rgb8"), 3, false);
+      config.set_frame(32, 32);
+      config.set_tile(32, 32);
+      set_block_size(config, 2);
+      lanes[0].push_back(bench.prepare("testsrc2_96x64_rgb8", config, "ch0 4x4 5/3 RCT testsrc2 32x32", 0));
+    }
+    {
+      model::EncoderConfig config = lossless_config(bench.frame("mandelbrot_176x144_gray12"), 4, false);
+      config.set_frame(48, 32);
+      config.set_tile(48, 32);
+      config.set_order(2, 2);
+      set_block_size(config, 2);
+      config.at(FJ_CFG_SCHED) |= kPlaneJobCap << FJ_CFG_SCHED_JOB_CAP_SHIFT;
+      lanes[2].push_back(
+          bench.prepare("mandelbrot_176x144_gray12", config, "ch2 4x4 5/3 mandelbrot 48x32 RPCL x2", 2));
+    }
+    // Channel 3 codes at 4:1, because the headers of its blocks alone would exceed a 10:1 budget
+    const struct {
+      unsigned channel;
+      const char* frame;
+      fj::lossy::Kind kind;
+      unsigned levels;
+      int64_t width;
+      int64_t height;
+      double ratio;
+      uint32_t job_cap;
+    } lossy_frames[] = {{1, "perlin_128x96_rgb8", fj::lossy::Kind::kIct, 3, 32, 32, 10, kPlaneJobCap},
+                        {3, "zoneplate_256x160_gray10", fj::lossy::Kind::kGray, 5, 48, 32, 4, 0}};
+    for (const auto& entry : lossy_frames) {
+      fj::lossy::LossyCase lossy;
+      lossy.frame = entry.frame;
+      lossy.kind = entry.kind;
+      lossy.levels = entry.levels;
+      lossy.width = entry.width;
+      lossy.height = entry.height;
+      lossy.ratio = entry.ratio;
+      const model::Frame& frame = bench.frame(entry.frame);
+      model::EncoderConfig config = fj::lossy::lossy_config(frame, lossy);
+      set_block_size(config, 2);
+      config.at(FJ_CFG_SCHED) |= entry.job_cap << FJ_CFG_SCHED_JOB_CAP_SHIFT;
+      // a loaded threshold that settles this frame, so the codestream does not depend on the frame before
+      const int16_t threshold = fj::lossy::settled_threshold(model::frame_planes(frame, config), config);
+      config.at(FJ_CFG_THRESHOLD) = FJ_CFG_THRESHOLD_LOAD_MASK | static_cast<uint16_t>(threshold);
+      FrameJob job = bench.prepare(entry.frame, config,
+                                   "ch" + std::to_string(entry.channel) + " 4x4 9/7 " + lossy.label(), entry.channel);
+      expect_reconstruction(t, job);
+      lanes[entry.channel].push_back(job);
+    }
+  }
+  for (const std::deque<FrameJob>& lane : lanes)
+    for (const FrameJob& job : lane)
+      sim.check(job.expected.status == model::FrameStatus::kOk && largest_block_side(job) == 4,
+                "%s: the model's largest block is %" PRId64 " samples a side, status %u %s", job.label.c_str(),
+                largest_block_side(job), job.expected_status, job.expected.reason.c_str());
+
+  fj::AxiMemConfig& memory = t.memory.config();
+  const fj::AxiMemConfig saved = memory;
+  memory.min_write_latency = 400;
+  memory.max_write_latency = 400;
+  Traffic traffic;
+  run_channels(t, lanes, &traffic);
+  memory = saved;
+  print_frame_cycles(traffic, lanes);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -989,7 +1067,8 @@ int main(int argc, char** argv) {
     throughput_case(context);
   } else if (test == "multi_sample_blocks") {
     sample_blocks_case(context);
-
+  } else if (test == "multi_small_blocks") {
+    small_blocks_case(context);
   } else {
     sim.error("unknown test %s", test.c_str());
   }
