@@ -114,7 +114,8 @@ void run_channels(Context& t, std::vector<std::deque<FrameJob>> lanes, Traffic* 
   for (unsigned c = 0; c < lanes.size(); ++c)
     if ((t.channels >> c & 1u) == 0) lanes[c].clear();
 
-  // a stalled channel is named long before the cycle limit of all frames would end the run
+  // A stalled channel is named long before the cycle limit of all frames would end the run. The
+  // next completion can wait for every block in flight, so each adds kBlockCycles to the wait.
   constexpr uint64_t kStall = 150000;
   uint64_t progress = sim.cycle();
   size_t completions = 0;
@@ -148,7 +149,8 @@ void run_channels(Context& t, std::vector<std::deque<FrameJob>> lanes, Traffic* 
       std::printf("\n");
       std::fflush(stdout);
     }
-    if (sim.cycle() > limit || sim.cycle() > progress + kStall) {
+    const uint64_t stall = kStall + kBlockCycles * static_cast<uint64_t>(bench.blocks_in_flight());
+    if (sim.cycle() > limit || sim.cycle() > progress + stall) {
       for (unsigned c = 0; c < kChannels; ++c)
         if (bench.outstanding(c) > 0)
           std::printf("channel %u: %zu frames outstanding, CH_STATUS 0x%08x\n", c, bench.outstanding(c),
@@ -249,11 +251,6 @@ FrameJob lossy_job(Context& t, const fj::lossy::LossyCase& lossy, unsigned chann
   job.label += tile_parts ? " parts" : "";
   expect_reconstruction(t, job);
   return job;
-}
-
-// Every channel's rings, pointers at zero
-void set_all_rings(Bench& bench, uint32_t size = kDefaultRing) {
-  for (unsigned c = 0; c < kChannels; ++c) bench.set_ring(size, c);
 }
 
 // Eight channels, each its own configuration, one frame each
@@ -772,89 +769,16 @@ FairnessFigures fairness_windows(const std::vector<WriteWatch::Burst>& bursts, c
   return figures;
 }
 
-// Weights 1:1:2:2:4:4:8:8, every channel backlogged with the same frames, queues in proportion to
-// the weights; +fair_frames=k queues k frames per unit of weight
-struct FairnessLoad {
-  unsigned weights[kChannels] = {1, 1, 2, 2, 4, 4, 8, 8};
-  std::vector<std::deque<FrameJob>> lanes;
-  int64_t blocks_per_frame = 0;
-  size_t total = 0;
-};
-
-FairnessLoad fairness_load(Context& t) {
-  Bench& bench = t.bench;
-  fj::Sim<Top>& sim = t.sim;
-  FairnessLoad load;
-  const unsigned* weights = load.weights;
-  uint64_t per_weight = 2;
-  sim.plusarg("fair_frames", per_weight);
-  const model::Frame& frame = bench.frame("zoneplate_256x160_gray10");
-  std::vector<std::deque<FrameJob>>& lanes = load.lanes;
-  lanes.resize(kChannels);
-  int64_t& blocks_per_frame = load.blocks_per_frame;
-  size_t& total = load.total;
-  for (unsigned c = 0; c < kChannels; ++c) {
-    model::EncoderConfig config = lossless_config(frame, 2, true);
-    config.set_frame(64, 64);
-    config.set_tile(64, 64);
-    // jobs of about a third of a mean block, so that dispatch and not admission sets the shares
-    config.at(FJ_CFG_SCHED) = weights[c] | (2u << FJ_CFG_SCHED_COMMON_CAP_SHIFT) | (2500u << FJ_CFG_SCHED_JOB_CAP_SHIFT);
-    FrameJob job = bench.prepare("zoneplate_256x160_gray10", config, "ch" + std::to_string(c) + " w" +
-                                 std::to_string(weights[c]), c);
-    // one prepared frame queued again and again, each time under a tag of its own
-    for (unsigned k = 0; k < per_weight * weights[c] + 1; ++k) {
-      lanes[c].push_back(job);
-      lanes[c].back().tag = 0x10000u + (c << 12) + k;
-    }
-    blocks_per_frame = static_cast<int64_t>(job.expected.tiles.front().blocks.size());
-    total += lanes[c].size();
-  }
-  return load;
-}
-
-// Every channel's frames pushed as its queue takes them, until all are done
-void fairness_traffic(Context& t, const FairnessLoad& load) {
-  Bench& bench = t.bench;
-  fj::Sim<Top>& sim = t.sim;
-  const std::vector<std::deque<FrameJob>>& lanes = load.lanes;
-  const size_t total = load.total;
-  bench.on_good_frame(nullptr);
-  std::vector<std::deque<FrameJob>> pending = lanes;
-  size_t finished = 0;
-  const uint64_t limit = sim.cycle() + total * Bench::frame_cycle_limit(lanes[0].front());
-  while (!bench.failed() && finished < total) {
-    for (unsigned c = 0; c < kChannels; ++c) {
-      if (pending[c].empty() || bench.outstanding(c) >= kQueueDepth - 1) continue;
-      // the configuration is applied with the first frame and kept for the rest
-      const bool first = pending[c].size() == lanes[c].size();
-      const uint32_t status = bench.read(channel_register(c, FJ_CH_STATUS));
-      if (first && (status & FJ_CH_STATUS_PENDING_MASK) != 0) continue;
-      bench.push(pending[c].front(), first);
-      pending[c].pop_front();
-    }
-    bench.service_pending();
-    for (unsigned c = 0; c < kChannels; ++c) {
-      uint32_t tag = 0;
-      while (bench.service().has_entry(c) && bench.finish_next(c, 1, &tag)) ++finished;
-    }
-    if (sim.cycle() > limit) {
-      bench.fail("fairness run still busy after %" PRIu64 " cycles", limit);
-      return;
-    }
-    sim.step(32);
-  }
-}
-
 void fairness_case(Context& t) {
   Bench& bench = t.bench;
   fj::Sim<Top>& sim = t.sim;
-  const FairnessLoad load = fairness_load(t);
+  const FairnessLoad load = fairness_load(bench);
   const unsigned* weights = load.weights;
   const int64_t blocks_per_frame = load.blocks_per_frame;
   const size_t total = load.total;
   t.writes.clear();
   t.writes.record = true;
-  fairness_traffic(t, load);
+  fairness_traffic(bench, load);
   t.writes.record = false;
   if (bench.failed()) return;
 
@@ -946,6 +870,136 @@ void throughput_case(Context& t) {
               static_cast<double>(samples) / static_cast<double>(cycles));
 }
 
+// Precinct exponents that give every subband blocks of 2^size samples a side: size at resolution 0
+// and size + 1 above, because the block size above resolution 0 is one below the precinct's
+void set_block_size(model::EncoderConfig& config, unsigned size) {
+  const uint32_t lowest = size * 0x11u;
+  const uint32_t above = (size + 1) * 0x11u;
+  config.at(FJ_CFG_PRECINCT0) = above * 0x01010100u | lowest;
+  config.at(FJ_CFG_PRECINCT1) = above * 0x0101u;
+}
+
+// Largest code-block side of the model's frame
+int64_t largest_block_side(const FrameJob& job) {
+  int64_t side = 0;
+  for (const model::EncodedTile& tile : job.expected.tiles)
+    for (const model::EncodedBlock& block : tile.blocks)
+      side = std::max({side, block.layout.area.width(), block.layout.area.height()});
+  return side;
+}
+
+void print_frame_cycles(const Traffic& traffic, const std::vector<std::deque<FrameJob>>& lanes) {
+  for (const std::deque<FrameJob>& lane : lanes)
+    for (const FrameJob& job : lane) {
+      const auto found = traffic.latency.find(job.tag);
+      if (found == traffic.latency.end()) continue;
+      std::printf("frame %s: %" PRId64 " blocks, %" PRId64 " samples, %" PRIu64
+                  " cycles from push to completion, limit %" PRIu64 "\n",
+                  job.label.c_str(), Bench::frame_blocks(job), job.expected.samples, found->second,
+                  Bench::frame_cycle_limit(job));
+    }
+}
+
+// A 96x64 frame of one-sample blocks, the smallest the precinct exponents allow, at five levels:
+// 6,144 blocks in one tile, so the frame runs far longer than the fixed part of the watchdogs
+void sample_blocks_case(Context& t) {
+  Bench& bench = t.bench;
+  const char* name = "checker_96x64_gray8";
+  // BLOCK32, because the scratch rings are sized by the nominal block
+  model::EncoderConfig config = lossless_config(bench.frame(name), 5, true);
+  set_block_size(config, 0);
+  std::vector<std::deque<FrameJob>> lanes(kChannels);
+  lanes[0].push_back(bench.prepare(name, config, "ch0 one-sample blocks " + std::string(name), 0));
+  const FrameJob& job = lanes[0].front();
+  t.sim.check(job.expected.status == model::FrameStatus::kOk && largest_block_side(job) == 1 &&
+                  Bench::frame_blocks(job) == job.expected.samples,
+              "%s: the model codes %" PRId64 " blocks of up to %" PRId64 " samples a side for %" PRId64
+              " samples, status %u %s",
+              job.label.c_str(), Bench::frame_blocks(job), largest_block_side(job), job.expected.samples,
+              job.expected_status, job.expected.reason.c_str());
+  Traffic traffic;
+  run_channels(t, lanes, &traffic);
+  print_frame_cycles(traffic, lanes);
+}
+
+// Blocks of 4x4 on four channels, 5/3 and 9/7, with every write response 400 cycles late. A coder
+// fetches such a block in a few cycles and its done report waits for the write responses, so
+// many blocks are fetched between one block's last fetch and its done report. Every codestream
+// must match the model, and the bench parses every block into exactly one packet of its channel's
+// codestream. Channels 1 and 2 cut their blocks into jobs of about one plane.
+constexpr uint32_t kPlaneJobCap = 20;
+
+void small_blocks_case(Context& t) {
+  Bench& bench = t.bench;
+  fj::Sim<Top>& sim = t.sim;
+  std::vector<std::deque<FrameJob>> lanes(kChannels);
+  for (unsigned round = 0; round < 2; ++round) {
+    {
+      model::EncoderConfig config = lossless_config(bench.frame("testsrc2_96x64_rgb8"), 3, false);
+      config.set_frame(32, 32);
+      config.set_tile(32, 32);
+      set_block_size(config, 2);
+      lanes[0].push_back(bench.prepare("testsrc2_96x64_rgb8", config, "ch0 4x4 5/3 RCT testsrc2 32x32", 0));
+    }
+    {
+      model::EncoderConfig config = lossless_config(bench.frame("mandelbrot_176x144_gray12"), 4, false);
+      config.set_frame(48, 32);
+      config.set_tile(48, 32);
+      config.set_order(2, 2);
+      set_block_size(config, 2);
+      config.at(FJ_CFG_SCHED) |= kPlaneJobCap << FJ_CFG_SCHED_JOB_CAP_SHIFT;
+      lanes[2].push_back(
+          bench.prepare("mandelbrot_176x144_gray12", config, "ch2 4x4 5/3 mandelbrot 48x32 RPCL x2", 2));
+    }
+    // Channel 3 codes at 4:1, because the headers of its blocks alone would exceed a 10:1 budget
+    const struct {
+      unsigned channel;
+      const char* frame;
+      fj::lossy::Kind kind;
+      unsigned levels;
+      int64_t width;
+      int64_t height;
+      double ratio;
+      uint32_t job_cap;
+    } lossy_frames[] = {{1, "perlin_128x96_rgb8", fj::lossy::Kind::kIct, 3, 32, 32, 10, kPlaneJobCap},
+                        {3, "zoneplate_256x160_gray10", fj::lossy::Kind::kGray, 5, 48, 32, 4, 0}};
+    for (const auto& entry : lossy_frames) {
+      fj::lossy::LossyCase lossy;
+      lossy.frame = entry.frame;
+      lossy.kind = entry.kind;
+      lossy.levels = entry.levels;
+      lossy.width = entry.width;
+      lossy.height = entry.height;
+      lossy.ratio = entry.ratio;
+      const model::Frame& frame = bench.frame(entry.frame);
+      model::EncoderConfig config = fj::lossy::lossy_config(frame, lossy);
+      set_block_size(config, 2);
+      config.at(FJ_CFG_SCHED) |= entry.job_cap << FJ_CFG_SCHED_JOB_CAP_SHIFT;
+      // a loaded threshold that settles this frame, so the codestream does not depend on the frame before
+      const int16_t threshold = fj::lossy::settled_threshold(model::frame_planes(frame, config), config);
+      config.at(FJ_CFG_THRESHOLD) = FJ_CFG_THRESHOLD_LOAD_MASK | static_cast<uint16_t>(threshold);
+      FrameJob job = bench.prepare(entry.frame, config,
+                                   "ch" + std::to_string(entry.channel) + " 4x4 9/7 " + lossy.label(), entry.channel);
+      expect_reconstruction(t, job);
+      lanes[entry.channel].push_back(job);
+    }
+  }
+  for (const std::deque<FrameJob>& lane : lanes)
+    for (const FrameJob& job : lane)
+      sim.check(job.expected.status == model::FrameStatus::kOk && largest_block_side(job) == 4,
+                "%s: the model's largest block is %" PRId64 " samples a side, status %u %s", job.label.c_str(),
+                largest_block_side(job), job.expected_status, job.expected.reason.c_str());
+
+  fj::AxiMemConfig& memory = t.memory.config();
+  const fj::AxiMemConfig saved = memory;
+  memory.min_write_latency = 400;
+  memory.max_write_latency = 400;
+  Traffic traffic;
+  run_channels(t, lanes, &traffic);
+  memory = saved;
+  print_frame_cycles(traffic, lanes);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1011,6 +1065,10 @@ int main(int argc, char** argv) {
     fairness_case(context);
   } else if (test == "multi_throughput") {
     throughput_case(context);
+  } else if (test == "multi_sample_blocks") {
+    sample_blocks_case(context);
+  } else if (test == "multi_small_blocks") {
+    small_blocks_case(context);
   } else {
     sim.error("unknown test %s", test.c_str());
   }
