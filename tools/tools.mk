@@ -36,3 +36,44 @@ SYNTH_CMD = $(GATESYN) --top $(SYNTH_TOP) $(addprefix --lib ,$(SYNTH_LIBS)) --th
   --sdc $(SYNTH_SDC) --same-polarity $(addprefix --blackbox ,$(ELAB_BLACKBOX)) \
   -o $(SYNTH_DIR)/$(SYNTH_TOP).v -f $(SYNTH_F)
 SYNTH_SUMMARY = grep -E 'FLOW-04[06]' $(SYNTH_DIR)/synth.log
+
+# Layout flow, unit by unit (make pnr). Each unit's flat top is synthesized at the slow
+# corner without the platform's multi-bit flip-flop models, under the layout SDC, with
+# the stages that guide the equivalence check. The router runs the stock flow, and keeps the
+# latency of the ports' virtual clock at the arrival of its own tree.
+PNR_SYNTH_LIBS = $(filter-out %_FAKE.lib,$(SYNTH_LIBS))
+PNR_SYNTH_CMD = $(GATESYN) --top $(1)_flat $(addprefix --lib ,$(PNR_SYNTH_LIBS)) --threads $(PNR_CORES) \
+  --sdc $(PNR_SDC) --same-polarity $(foreach pattern,$(PNR_DONT_USE),--dont-use '$(pattern)') \
+  $(addprefix --blackbox ,$(ELAB_BLACKBOX)) --stages $(2)/stages -o $(2)/$(1)_flat.v \
+  -f rtl/fj_top.f $(3)
+PNR_FLOW_CMD = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  OPENROAD_EXE=$(shell command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) \
+  POST_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_ports.tcl
+
+# Equivalence of a routed unit with its text. The reference keeps the macros as boxes, so
+# they are compared at their pins. Only exit 0 is a proof.
+PNR_REF_CMD = $(GATESYN) ref --top $(1)_flat $(addprefix --blackbox ,$(ELAB_BLACKBOX)) \
+  -o $(2)/ref.v --findings $(2)/ref.findings -f rtl/fj_top.f $(3)
+PNR_COMMA := ,
+PNR_SPACE := $(subst ,, )
+PNR_EQ_JOB = printf '%s\n' \
+  "input_paths:" \
+  "  - ['in/ref.v', 'in/ref.v.boxes']" \
+  "  - ['in/net.v', 'in/ref.v.boxes']" \
+  "verilog_design1_top: '$(1)_flat'" \
+  "verilog_design2_top: '$(1)_flat'" \
+  "liberty_files: [$(subst $(PNR_SPACE),$(PNR_COMMA) ,$(strip $(PNR_SYNTH_LIBS)))]" \
+  "mode: replace" \
+  "golden_x: $$golden_x" \
+  "coarse_cells: true" \
+  "clock: ['clk']" \
+  "hints: ['in/stages']" \
+  "budget_wall_s: $(PNR_EQ_SECONDS)" \
+  "report_json: report.json" \
+  "log_file: eqcheck.log"
+PNR_EQ_CMD = $(EQCHECK) --config job.yaml
+
+# Gate-level run of the whole design's netlist (make pnr-gate): the four-state simulator on
+# the kit's RVT cell models with their specify blocks off, from X
+GATE_CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v))
+GATE_SIM4_FLAGS := -nospecify
