@@ -474,3 +474,101 @@ formal:
 mutants:
 	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --scratch $(BUILD)/mutants --build $(BUILD) \
 	  $(if $(filter 1,$(COVERAGE)),--coverage)
+
+# Layout, unit by unit (outside CI)
+#
+# Each unit gets a top with flat ports (pnr/flat_top.py), is synthesized under the layout
+# SDC, placed and routed by the stock flow with pnr/config.mk, checked by
+# pnr/check_reports.py and proved equal to its text. Everything goes to build/pnr/<unit>,
+# and make pnr prints one line per unit. PNR_UNITS runs a subset, in the order given.
+
+PNR_UNITS ?= fj_rdest fj_csr fj_out fj_t1_coder fj_mq_coder fj_mem fj_ingest fj_sched fj_rate fj_t2 \
+  fj_dwt fj_cbuild
+PNR_HOME := $(CURDIR)/pnr
+PNR_DIR := $(BUILD)/pnr
+PNR_SDC := pnr/fj_unit.sdc
+PNR_CORES ?= 4
+PNR_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+PNR_EQ_SECONDS ?= 3600
+PNR_SOURCE_fj_t1_coder := rtl/t1/fj_t1_coder.sv
+PNR_PARENT_fj_t1_coder := fj_t1
+PNR_SOURCE_fj_mq_coder := rtl/mq/fj_mq_coder.sv
+PNR_PARENT_fj_mq_coder := fj_mq
+pnr_source = $(or $(PNR_SOURCE_$(1)),rtl/$(patsubst fj_%,%,$(1))/$(1).sv)
+PNR_UNIT_DIR = $(PNR_DIR)/$(PNR_UNIT)
+PNR_WRAPPER = $(PNR_UNIT_DIR)/src/$(PNR_UNIT)_flat.sv
+PNR_NETLIST = $(CURDIR)/$(PNR_UNIT_DIR)/eq/in/$(PNR_UNIT)_flat.v
+PNR_RESULTS = $(PNR_UNIT_DIR)/flow/results/asap7/$(PNR_UNIT)/base
+PNR_REPORTS = $(PNR_UNIT_DIR)/flow/reports/asap7/$(PNR_UNIT)/base
+
+.PHONY: pnr pnr-unit pnr-synth pnr-layout pnr-check pnr-eq
+pnr:
+	@test -n "$$FLOW_HOME" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(PNR_DIR); failed=0; \
+	for unit in $(PNR_UNITS); do \
+	  if $(MAKE) --no-print-directory -f $(THIS_MAKEFILE) pnr-unit PNR_UNIT=$$unit > $(PNR_DIR)/$$unit.log 2>&1; \
+	  then echo "PASS $$unit"; else echo "FAIL $$unit, see $(PNR_DIR)/$$unit.log"; failed=$$((failed + 1)); fi; \
+	done; \
+	[ $$failed = 0 ]
+
+pnr-unit:
+	$(MAKE) --no-print-directory -f $(THIS_MAKEFILE) pnr-synth
+	$(MAKE) --no-print-directory -f $(THIS_MAKEFILE) pnr-layout
+	$(MAKE) --no-print-directory -f $(THIS_MAKEFILE) pnr-check
+	$(MAKE) --no-print-directory -f $(THIS_MAKEFILE) pnr-eq
+
+pnr-synth:
+	@test -n "$(PNR_UNIT)" || { echo "pnr: PNR_UNIT is not set"; exit 1; }
+	@mkdir -p $(PNR_UNIT_DIR)/src $(PNR_UNIT_DIR)/eq/in
+	$(PYTHON) pnr/flat_top.py --unit $(PNR_UNIT) --file $(call pnr_source,$(PNR_UNIT)) --top rtl/fj_top.sv \
+	  $(addprefix --parent ,$(PNR_PARENT_$(PNR_UNIT))) --interfaces rtl/pkg -o $(PNR_WRAPPER)
+	$(call PNR_SYNTH_CMD,$(PNR_UNIT),$(PNR_UNIT_DIR)/eq/in,$(PNR_WRAPPER)) > $(PNR_UNIT_DIR)/synth.log 2>&1
+
+pnr-layout:
+	@test -f $(PNR_NETLIST) || { echo "pnr: $(PNR_NETLIST) is missing"; exit 1; }
+	$(PNR_FLOW_CMD) DESIGN_CONFIG=$(PNR_HOME)/config.mk WORK_HOME=$(CURDIR)/$(PNR_UNIT_DIR)/flow \
+	  PNR_UNIT=$(PNR_UNIT) PNR_NETLIST=$(PNR_NETLIST) PNR_HOME=$(PNR_HOME) \
+	  $(addprefix CORE_UTILIZATION=,$(PNR_UTILIZATION_$(PNR_UNIT))) > $(PNR_UNIT_DIR)/layout.log 2>&1
+
+pnr-check:
+	$(PYTHON) pnr/check_reports.py $(PNR_REPORTS) $(PNR_UNIT_DIR)/flow/logs/asap7/$(PNR_UNIT)/base
+
+# Where the reference lists an x that the text leaves open (a read past a memory's end, say),
+# the proof lets that x take any value.
+pnr-eq:
+	@test -f $(PNR_RESULTS)/6_final.v || { echo "pnr: $(PNR_RESULTS)/6_final.v is missing"; exit 1; }
+	$(call PNR_REF_CMD,$(PNR_UNIT),$(PNR_UNIT_DIR)/eq/in,-f dv/macros/macros.f $(PNR_WRAPPER)) \
+	  > $(PNR_UNIT_DIR)/eq/ref.log 2>&1
+	cp $(PNR_RESULTS)/6_final.v $(PNR_UNIT_DIR)/eq/in/net.v
+	cd $(PNR_UNIT_DIR)/eq && golden_x=free; \
+	  if grep -qE '^(x|undriven|full_case|parallel_case) ' in/ref.findings; then golden_x=dont_care; fi; \
+	  $(call PNR_EQ_JOB,$(PNR_UNIT)) > job.yaml && $(PNR_EQ_CMD) > run.log 2>&1; \
+	  status=$$?; tail -3 run.log; [ $$status = 0 ] || { echo "pnr: no proof for $(PNR_UNIT), exit $$status"; exit 1; }
+
+# Gate level: the netlist of make synth runs the short case of top_short from X, in the
+# four-state simulator with the test's own harness. The run passes only on the test's PASS
+# line, so a control output that is X after reset or a codestream byte that differs from the
+# model fails it.
+
+GATE_DIR := $(BUILD)/gate
+GATE_NETLIST ?= $(SYNTH_DIR)/$(SYNTH_TOP).v
+GATE_TEST ?= top_short
+GATE_SEED ?= 1
+GATE_BUILD = $(call test_dir,$(call build_of,$(GATE_TEST)),fourstate)
+
+.PHONY: pnr-gate
+pnr-gate: SIM4_FLAGS = $(GATE_SIM4_FLAGS)
+pnr-gate:
+	@test -f $(GATE_NETLIST) || { echo "pnr-gate: $(GATE_NETLIST) is missing, run make synth"; exit 1; }
+	@test -n "$(GATE_CELL_MODELS)" || { echo "pnr-gate: no cell models under FLOW_HOME"; exit 1; }
+	test "$$(cat $(GATE_BUILD)/build.status 2>/dev/null)" = ok || \
+	  $(MAKE) --no-print-directory -f $(THIS_MAKEFILE) TESTS=$(GATE_TEST) SIMULATORS=fourstate $(GATE_BUILD)/build.status
+	@test "$$(cat $(GATE_BUILD)/build.status)" = ok
+	@mkdir -p $(GATE_DIR)
+	cp $(GATE_BUILD)/{harness.so,$(SIM4_ROOT).sv} $(GATE_DIR)/
+	printf '%s\n' $(GATE_NETLIST) $(GATE_CELL_MODELS) -f dv/macros/macros.f > $(GATE_DIR)/gate.f
+	$(call SIM4_BUILD,$(GATE_DIR)/gate.f,$(GATE_DIR)) > $(GATE_DIR)/build.log 2>&1
+	$(GATE_DIR)/sim +test=$(GATE_TEST) +seed=$(GATE_SEED) +cycles=$($(GATE_TEST)_CYCLES) $($(GATE_TEST)_ARGS) \
+	  $(call SIM4_RUN_ARGS,$(GATE_SEED)) +short=1 < /dev/null > $(GATE_DIR)/run.log 2>&1; \
+	  status=$$?; tail -n 5 $(GATE_DIR)/run.log; \
+	  [ $$status = 0 ] && grep -qx "PASS $(GATE_TEST) seed=$(GATE_SEED)" $(GATE_DIR)/run.log

@@ -1,0 +1,32 @@
+# Layout of one unit on ASAP7. The Makefile sets PNR_UNIT, PNR_NETLIST and PNR_HOME.
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(PNR_UNIT)_flat
+export DESIGN_NICKNAME = $(PNR_UNIT)
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export SDC_FILE = $(PNR_HOME)/fj_unit.sdc
+
+# Timing at the slow and fast corners, macros included
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# RAM macros
+PNR_MACROS = $(notdir $(basename $(wildcard $(FLOW_HOME)/platforms/asap7/lef/fakeram*.lef \
+  $(FLOW_HOME)/platforms/asap7/lef/fakeregfile*.lef)))
+export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+export CORE_UTILIZATION ?= 45
+export PLACE_DENSITY_LB_ADDON ?= 0.15
+export HOLD_SLACK_MARGIN ?= 5
+
+# The reset port is timed from the resizer on
+export PRE_RESIZE_TCL = $(PNR_HOME)/time_reset.tcl
+export PRE_DETAIL_PLACE_TCL = $(PNR_HOME)/time_reset.tcl
+export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(PNR_HOME)/time_reset.tcl
+export PRE_CTS_TCL = $(PNR_HOME)/time_reset.tcl
+export POST_FINAL_REPORT_TCL = $(PNR_HOME)/report.tcl
