@@ -524,9 +524,13 @@ pnr-synth:
 	  $(addprefix --parent ,$(PNR_PARENT_$(PNR_UNIT))) --interfaces rtl/pkg -o $(PNR_WRAPPER)
 	$(call PNR_SYNTH_CMD,$(PNR_UNIT),$(PNR_UNIT_DIR)/eq/in,$(PNR_WRAPPER)) > $(PNR_UNIT_DIR)/synth.log 2>&1
 
+# A second call goes on from the last finished step while the netlist and SDC are unchanged
 pnr-layout:
 	@test -f $(PNR_NETLIST) || { echo "pnr: $(PNR_NETLIST) is missing"; exit 1; }
-	$(PNR_FLOW_CMD) DESIGN_CONFIG=$(PNR_HOME)/config.mk WORK_HOME=$(CURDIR)/$(PNR_UNIT_DIR)/flow \
+	keep=; results=$(CURDIR)/$(PNR_RESULTS); \
+	if cmp -s $(PNR_NETLIST) $$results/1_2_yosys.v && cmp -s $(PNR_SDC) $$results/1_2_yosys.sdc; then \
+	  keep="-o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc"; fi; \
+	$(PNR_FLOW_CMD) DESIGN_CONFIG=$(PNR_HOME)/config.mk WORK_HOME=$(CURDIR)/$(PNR_UNIT_DIR)/flow $$keep \
 	  PNR_UNIT=$(PNR_UNIT) PNR_NETLIST=$(PNR_NETLIST) PNR_HOME=$(PNR_HOME) \
 	  $(addprefix CORE_UTILIZATION=,$(PNR_UTILIZATION_$(PNR_UNIT))) > $(PNR_UNIT_DIR)/layout.log 2>&1
 
@@ -545,30 +549,35 @@ pnr-eq:
 	  $(call PNR_EQ_JOB,$(PNR_UNIT)) > job.yaml && $(PNR_EQ_CMD) > run.log 2>&1; \
 	  status=$$?; tail -3 run.log; [ $$status = 0 ] || { echo "pnr: no proof for $(PNR_UNIT), exit $$status"; exit 1; }
 
-# Gate level: the netlist of make synth runs the short case of top_short from X, in the
-# four-state simulator with the test's own harness. The run passes only on the test's PASS
-# line, so a control output that is X after reset or a codestream byte that differs from the
-# model fails it.
+# Gate level: the netlist of make synth runs reset_idle and the short case of top_short from
+# X, in the four-state simulator with each test's own harness. A run passes only on the test's
+# PASS line, so a control output that is X after reset or a codestream byte that differs from
+# the model fails it. GATE_TESTS runs a subset.
 
 GATE_DIR := $(BUILD)/gate
 GATE_NETLIST ?= $(SYNTH_DIR)/$(SYNTH_TOP).v
-GATE_TEST ?= top_short
+GATE_TESTS ?= reset_idle top_short
 GATE_SEED ?= 1
-GATE_BUILD = $(call test_dir,$(call build_of,$(GATE_TEST)),fourstate)
+gate_build = $(call test_dir,$(call build_of,$(1)),fourstate)
 
 .PHONY: pnr-gate
 pnr-gate: SIM4_FLAGS = $(GATE_SIM4_FLAGS)
 pnr-gate:
 	@test -f $(GATE_NETLIST) || { echo "pnr-gate: $(GATE_NETLIST) is missing, run make synth"; exit 1; }
 	@test -n "$(GATE_CELL_MODELS)" || { echo "pnr-gate: no cell models under FLOW_HOME"; exit 1; }
-	test "$$(cat $(GATE_BUILD)/build.status 2>/dev/null)" = ok || \
-	  $(MAKE) --no-print-directory -f $(THIS_MAKEFILE) TESTS=$(GATE_TEST) SIMULATORS=fourstate $(GATE_BUILD)/build.status
-	@test "$$(cat $(GATE_BUILD)/build.status)" = ok
-	@mkdir -p $(GATE_DIR)
-	cp $(GATE_BUILD)/{harness.so,$(SIM4_ROOT).sv} $(GATE_DIR)/
-	printf '%s\n' $(GATE_NETLIST) $(GATE_CELL_MODELS) -f dv/macros/macros.f > $(GATE_DIR)/gate.f
-	$(call SIM4_BUILD,$(GATE_DIR)/gate.f,$(GATE_DIR)) > $(GATE_DIR)/build.log 2>&1
-	$(GATE_DIR)/sim +test=$(GATE_TEST) +seed=$(GATE_SEED) +cycles=$($(GATE_TEST)_CYCLES) $($(GATE_TEST)_ARGS) \
-	  $(call SIM4_RUN_ARGS,$(GATE_SEED)) +short=1 < /dev/null > $(GATE_DIR)/run.log 2>&1; \
-	  status=$$?; tail -n 5 $(GATE_DIR)/run.log; \
-	  [ $$status = 0 ] && grep -qx "PASS $(GATE_TEST) seed=$(GATE_SEED)" $(GATE_DIR)/run.log
+	@failed=0; \
+	$(foreach test,$(GATE_TESTS),\
+	  test "$$(cat $(call gate_build,$(test))/build.status 2>/dev/null)" = ok || \
+	    $(MAKE) --no-print-directory -f $(THIS_MAKEFILE) TESTS=$(test) SIMULATORS=fourstate \
+	    $(call gate_build,$(test))/build.status; \
+	  mkdir -p $(GATE_DIR)/$(test); \
+	  if test "$$(cat $(call gate_build,$(test))/build.status)" = ok \
+	    && cp $(call gate_build,$(test))/{harness.so,$(SIM4_ROOT).sv} $(GATE_DIR)/$(test)/ \
+	    && printf '%s\n' $(GATE_NETLIST) $(GATE_CELL_MODELS) -f dv/macros/macros.f > $(GATE_DIR)/$(test)/gate.f \
+	    && { $(call SIM4_BUILD,$(GATE_DIR)/$(test)/gate.f,$(GATE_DIR)/$(test)); } > $(GATE_DIR)/$(test)/build.log 2>&1 \
+	    && $(GATE_DIR)/$(test)/sim +test=$(test) +seed=$(GATE_SEED) +cycles=$($(test)_CYCLES) $($(test)_ARGS) \
+	      $(call SIM4_RUN_ARGS,$(GATE_SEED)) +short=1 < /dev/null > $(GATE_DIR)/$(test)/run.log 2>&1 \
+	    && grep -qx "PASS $(test) seed=$(GATE_SEED)" $(GATE_DIR)/$(test)/run.log; \
+	  then echo "PASS $(test) gate level"; \
+	  else echo "FAIL $(test) gate level, see $(GATE_DIR)/$(test)"; failed=$$((failed + 1)); fi;) \
+	[ $$failed = 0 ]

@@ -10,6 +10,8 @@ FIGURE = re.compile(r"^(cells|macros|routed|unrouted) (\d+)$|^area (\d+\.\d)$")
 SLACK_HEADER = re.compile(r"^(Group\s+Slack|-+)$")
 SLACK = re.compile(r"^(\S+)\s+(-?\d+\.\d)$")
 VIOLATIONS = re.compile(r"Number of violations = (\d+)")
+# register to register, and the ports on their virtual clock
+GROUPS = {"clk", "clk_port"}
 
 
 def fail(message):
@@ -41,6 +43,7 @@ def main():
     sections = read_sections(reports / "fj_signoff.rpt")
     figures = {}
     slacks = {}
+    groups = {}
     for name in SECTIONS:
         for line in sections[name]:
             if name.startswith(("setup", "hold")):
@@ -50,6 +53,7 @@ def main():
                 if not match:
                     fail(f"{name}: unparsed line {line!r}")
                 slacks[name] = min(slacks.get(name, float("inf")), float(match.group(2)))
+                groups.setdefault(name, set()).add(match.group(1))
             else:
                 match = FIGURE.match(line)
                 if not match:
@@ -58,8 +62,8 @@ def main():
                     figures[match.group(1)] = int(match.group(2))
                 else:
                     figures["area"] = float(match.group(3))
-        if name.startswith(("setup", "hold")) and name not in slacks:
-            fail(f"{name}: no path group")
+        if name.startswith(("setup", "hold")) and groups.get(name) != GROUPS:
+            fail(f"{name}: path groups {sorted(groups.get(name, []))}, not {sorted(GROUPS)}")
     for key in ["cells", "macros", "area", "routed", "unrouted"]:
         if key not in figures:
             fail(f"figure {key} is missing")

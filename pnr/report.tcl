@@ -27,8 +27,9 @@ puts $report [format "area %.1f" $area]
 foreach corner {WC BC} {
   foreach {check delay} {setup max hold min} {
     puts $report "== $check $corner"
-    with_output_to_variable slacks report_checks -path_delay $delay -corner $corner \
-      -format slack_only -digits 1
+    with_output_to_variable slacks {
+      report_checks -path_delay $delay -corner $corner -format slack_only -digits 1
+    }
     puts $report [string trim $slacks]
   }
 }
