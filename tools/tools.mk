@@ -51,7 +51,9 @@ PNR_FLOW_CMD = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   POST_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_ports.tcl
 
 # Equivalence of a routed unit with its text. The reference keeps the macros as boxes, so
-# they are compared at their pins. Only exit 0 is a proof.
+# they are compared at their pins, and their libraries stay out of the job. Only exit 0 is
+# a proof.
+PNR_EQ_LIBS = $(foreach lib,$(PNR_SYNTH_LIBS),$(if $(findstring /fake,$(lib)),,$(lib)))
 PNR_REF_CMD = $(GATESYN) ref --top $(1)_flat $(addprefix --blackbox ,$(ELAB_BLACKBOX)) \
   -o $(2)/ref.v --findings $(2)/ref.findings -f rtl/fj_top.f $(3)
 PNR_COMMA := ,
@@ -62,7 +64,7 @@ PNR_EQ_JOB = printf '%s\n' \
   "  - ['in/net.v', 'in/ref.v.boxes']" \
   "verilog_design1_top: '$(1)_flat'" \
   "verilog_design2_top: '$(1)_flat'" \
-  "liberty_files: [$(subst $(PNR_SPACE),$(PNR_COMMA) ,$(strip $(PNR_SYNTH_LIBS)))]" \
+  "liberty_files: [$(subst $(PNR_SPACE),$(PNR_COMMA) ,$(strip $(PNR_EQ_LIBS)))]" \
   "mode: replace" \
   "golden_x: $$golden_x" \
   "coarse_cells: true" \
