@@ -202,7 +202,8 @@ latency per block. Each block lands in one of 24 slots (two reserved per
 channel plus eight common under a per-channel cap), each a 2048 x 39 macro
 holding the block as vertical coefficient pairs of its stripe columns. A slot
 is always owned by exactly one of the free pool, the filler, the ready queue
-or one coder.
+or one coder, and a coder gives it back as soon as it has fetched the last
+coefficient of the block's last job.
 
 fj_rdest taps the fill stream, accumulates per-plane distortion and length
 estimates, picks the passes for each layer by comparing plane slopes with the
@@ -324,20 +325,48 @@ Slots. Each channel owns two reserved slots, and eight common slots are shared
 under each channel's common cap. A slot request of a channel is granted a free
 reserved slot first and otherwise a free common slot if the channel holds fewer
 common slots than its cap. A slot is in exactly one state: free, filling
-(granted to read-back), ready (its block waits for a coder) or coding.
+(granted to read-back), ready (its block waits for a coder) or coding (a coder
+fetches a job from it). Each coder reports the last fetch of a job once the
+slot read of its last coefficient has been answered (for a job without
+planes, as soon as the job starts). The report of a block's last job frees the
+slot, and the report of an earlier job makes the slot ready for the next job,
+which may go to any coder. The scan, the MQ flush, the drain and its write
+responses do not hold the slot, so read-back can refill it while the last job
+still drains.
+
+Block tags. Because a slot can be refilled before its block is done, a slot
+number does not name the block in flight. Take 4x4 blocks: block X frees
+slot 5 at its last fetch, block Z is read into slot 5, coded and freed, and
+block W takes the slot, all before X's done report arrives. Were done reports
+matched by slot, X's report would count against W's tile. Each block therefore
+takes a tag as it becomes ready, from a table of 30 entries (24 slots and one
+draining last job per coder). The entry holds the block's channel, frame
+context and tile and counts its jobs not yet done. Jobs carry the tag, done
+reports are matched by it, and the last done report closes the block for the
+tile and frame counters and gives the tag back. The lowest free tag is picked
+a cycle ahead from a 30-bit register, so the intake does no search. A coder
+can hold two last jobs past their last fetch, so more than 30 blocks could in
+principle want a tag at once. A ready block then waits at the intake until a
+done report frees one, which only delays read-back. A poisoned frame still
+codes all its blocks, and a drain whose write fails still reports done with
+its error, so both give their tags and slots back as usual. Reset clears
+every slot and tag.
 
 Dispatch. A coder holds up to two jobs, each from its issue until its
 completion is reported. An empty coder takes a job at once. A coder with one
-job takes a second only once that job has asked for coded space, so it scans
-the second while the first drains. Handing out the second job earlier would
-let a channel with many slots keep two jobs in every coder and take the coders
-by its slot count rather than its weight. Empty coders are chosen first. Each
-channel queues its ready blocks in the
-order they became ready, and a block's jobs in plane order, the next job of a
-block becoming ready only when the previous one is done. Among channels with
-a ready job, the smallest virtual time wins (lowest channel on a tie), and its
-virtual time advances by the job's estimated work times the reciprocal of its
-weight. A slot returns to free when the last job of its block is done.
+job takes a second only once that job's last fetch has been reported, so it
+fetches and scans the second while the first finishes and drains. Every job
+makes that report, also one that codes no bytes and never asks for coded
+space. Handing out the second job earlier would let a channel with many slots
+keep two jobs in every coder and take the coders by its slot count rather than
+its weight. Empty coders are chosen first. Each channel queues its ready
+blocks in the order they became ready, and a block's jobs in plane order, the
+next job of a block becoming ready when the previous one has fetched its last
+coefficient. The jobs of a block can therefore drain on two coders at once and
+finish in any order, and only the last job writes the record's header word.
+Among channels with a ready job, the smallest virtual time wins (lowest
+channel on a tie), and its virtual time advances by the job's estimated work
+times the reciprocal of its weight.
 
 Coded space. Each admitted tile has a record area (512 bytes per block) at the
 start of its coded reservation and a data area after it. A coder asks for
@@ -348,7 +377,8 @@ frame context and the low two bits of the tile index, four per context, so
 the next frame's tiles are admitted while the previous frame codes.
 
 Frame completion. When every block of every tile of a frame has been coded
-(every job's completion reported), the frame goes to fj_rate with its poison
-flag, which is set by any read or write error reported for the frame.
+(every job's completion reported, counted by tag), the frame goes to fj_rate
+with its poison flag, which is set by any read or write error reported for the
+frame.
 fj_out's frame-done report releases the frame context and lowers the
 channel's frames in flight.

@@ -8,7 +8,8 @@ and the interface specification now carry, and the test or run that covers it.
 A test that has not landed yet is marked so. The cases of the second review
 are numbered R1 to R6, those of the code review of the landed block path
 C1 to C6, and the faults that the irreversible path's model and the top-level
-tests found in the specification and the RTL D1 to D14.
+tests found in the specification and the RTL D1 to D14. Row 16 comes from
+the review of the changes for the complete block.
 
 .. list-table::
    :header-rows: 1
@@ -170,6 +171,29 @@ tests found in the specification and the RTL D1 to D14.
        each a CONFIG completion with nothing admitted. ``top_blockpath``: a
        coded ring 16 bytes too small at the top level. ``top_short`` and
        ``top_corners``: a CONFIG completion, its events and the next frame.
+   * - 16
+     - 4x4 blocks, with slots given back at the last coefficient fetch.
+       Block X frees slot 5 at its last fetch, Z is read into slot 5, coded
+       and freed, and W takes the slot. Then X's done report names slot 5,
+       so the tile counts go wrong, and a frame hangs or reaches rate control
+       before its records are written.
+     - high
+     - Each block takes one of 30 tags (24 slots and one draining last job
+       per coder) when it becomes ready. The tag holds the block's channel,
+       frame context and tile and counts its jobs not yet done. Jobs carry
+       the tag, and done reports, tile counts and frame counts are keyed by
+       it. A slot is freed by the last fetch report of its block's last job.
+     - ``make formal`` (``fj_sched_dispatch``, task ``ownership``):
+       no slot or tag lost or duplicated and every slot freed exactly once per
+       block, bounded at a depth of 12 cycles at the small size. The checker ``fj_sched_dispatch_chk`` states the same as
+       concurrent assertions in every simulation. ``sched_unit``: slots
+       granted again before their block's last done, jobs of one block on
+       two coders, jobs sent behind a job without bytes, poison, coder
+       errors and a reset in mid-traffic with tags in use. ``coder_unit``:
+       every last fetch report against the job's slot reads, before its
+       done, with the slot overwritten after it. The top-level run of 4x4
+       blocks at 400-cycle write latency is written by the top-level tests
+       and has not landed yet.
    * - R1
      - A one-tile 96 x 64 frame. The last coder's record write takes 400
        cycles to answer, rate control reads the record at once and gets a
@@ -427,8 +451,9 @@ tests found in the specification and the RTL D1 to D14.
        of a 1:8 pair (caps 0 and 8) took 16.7% of the coder work instead of
        11.1%.
      - high
-     - A coder takes its second job only once its first has asked for coded
-       space, so it scans the second while the first drains.
-     - ``sched_fairness``: the 1:8 pair 0.55% off, eight channels 2.70% at
+     - A coder takes its second job only once its first has fetched its last
+       coefficient, so it fetches and scans the second while the first
+       finishes and drains.
+     - ``sched_fairness``: the 1:8 pair 0.55% off, eight channels 2.53% at
        worst. ``sched_unit`` checks that no job goes to a coder whose job has
-       not asked for space.
+       not reported its last fetch.

@@ -463,9 +463,12 @@ may be read, once the write responses of all its block's jobs have returned.
    * - 448 to 511
      - reserved, not written
 
-A block uses its passes up to the first pass whose kept bit is clear, and never
-more than the record's pass count, because the entries after the coded passes
-are not written. The record's pass count is the number of passes coded, and
+Bytes 0 to 15 of a record are written by the block's last job, and each job
+writes its own coded-area address and pass entries. The jobs of a block may
+finish in any order, so no part of a record is complete before the record as
+a whole. A block uses its passes up to the first pass whose kept bit is
+clear, and never more than the record's pass count, because the entries after
+the coded passes are not written. The record's pass count is the number of passes coded, and
 the words of jobs beyond the job count are not written either.
 
 Sample transforms
@@ -995,6 +998,22 @@ A largest charge is that of the largest job at the channel weight of 1. With
 jobs of at most L work, a channel of weight w therefore stays within ``2 L``
 units of work at weight 1, that is ``2 L w`` of its own work, of the service
 that the system virtual time gives it.
+
+A block is read back into one of 24 slots: two reserved for each channel and
+eight common ones, of which a channel holds at most ``CFG_SCHED.COMMON_CAP``.
+A coder holds at most two jobs. It takes a job when it holds none, and a
+second one once it has fetched the last coefficient of the first, whether or
+not the first job codes any byte. The next job of a block is dispatched, to
+any coder, only after the previous job has fetched its last coefficient, so
+the jobs of a block are fetched in plane order but may be coded, written and
+completed in any order. The slot is given back when the block's last job has
+fetched its last coefficient, before that job's coded data and record are
+written, so the next block can be read into it while the last job drains.
+Each block in a slot or in a coder holds one of 30 block tags from the moment
+it is ready until its last job has completed. A block that becomes ready while
+all 30 are in use waits for a job to complete. A frame goes to rate control
+only after every job of every block of the frame has completed, that is, after
+every write response of its coded data and records has returned.
 
 Errors
 ------

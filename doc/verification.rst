@@ -400,9 +400,13 @@ which every simulation runs.
      - Method and depth
      - Property
    * - ``fj_sched_dispatch`` ownership
-     - k-induction, depth 10
+     - bounded, depth 12
      - Every slot has exactly one owner (free pool, filling, ready queue or
-       one coder), and no slot is lost or duplicated
+       one coder before its last fetch), no slot or block tag is lost or
+       duplicated, every slot is freed exactly once per block, and every
+       block closes with its last job's done for its own channel, frame
+       context and tile (two channels, six slots, eight tags, two coders,
+       blocks of one or two jobs)
    * - ``fj_sched_dispatch`` lag
      - k-induction, depth 8
      - Every backlogged channel is dispatched within the lag bound (two

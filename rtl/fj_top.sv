@@ -86,6 +86,7 @@ module fj_top
   fj_pulse_if #(.T(frame_ref_t)) frame_done ();
   fj_pulse_if #(.T(frame_ref_t)) poison[NumPoisonSources] ();
   fj_stream_if #(.T(job_t)) job[NumCoders] ();
+  fj_pulse_if #(.T(job_fetched_t)) job_fetched[NumCoders] ();
   fj_slot_rd_if slot_rd[NumCoders] ();
   fj_sym_if coder_sym[NumCoders] ();
   fj_alloc_if alloc ();
@@ -218,6 +219,7 @@ module fj_top
       .readback_done(readback_done),
       .block_ready  (block_ready),
       .job          (job),
+      .fetched      (job_fetched),
       .alloc        (alloc),
       .frame_coded  (frame_coded),
       .tile_written (tile_written),
@@ -239,11 +241,12 @@ module fj_top
 
   // block coders: context formation
   fj_t1 u_t1 (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .job  (job),
-      .slot (slot_rd),
-      .sym  (coder_sym)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .job    (job),
+      .slot   (slot_rd),
+      .sym    (coder_sym),
+      .fetched(job_fetched)
   );
 
   // block coders: MQ engines, coder buffers and drain

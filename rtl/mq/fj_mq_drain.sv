@@ -333,7 +333,9 @@ module fj_mq_drain
       end
       record_beat.data[64+:BlockIndexW] = job.block_index;
       record_beat.data[80+:TileIndexW] = job.tile_index;
-      record_beat.strb = '1;
+      // The jobs of a block can drain on several coders in any order, so only
+      // the last job writes the header with the block's totals
+      record_beat.strb = job.last_job ? '1 : '0;
     end else if (pull_beat_q < RecordBeatW'(RecordPassBeat)) begin
       for (int lane = 0; lane < 4; lane++) begin
         record_beat.data[32*lane+:32] = coded_addr;

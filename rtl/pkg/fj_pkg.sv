@@ -10,6 +10,10 @@ package fj_pkg;
   localparam int unsigned CoderW = 3;
   localparam int unsigned NumSlots = 24;
   localparam int unsigned SlotW = 5;
+  // One block tag per slot and one per coder for a last job that drains
+  // after its slot has gone back
+  localparam int unsigned NumBlockTags = NumSlots + NumCoders;
+  localparam int unsigned BlockTagW = 5;
   localparam int unsigned NumEngines = 8;
   localparam int unsigned EngineW = 3;
   localparam int unsigned NumComponents = 3;
@@ -312,6 +316,7 @@ package fj_pkg;
     logic [TileIndexW-1:0]           tile_index;
     logic [BlockIndexW-1:0]          block_index;
     logic [SlotW-1:0]                slot;
+    logic [BlockTagW-1:0]            tag;
     band_e                           band;
     logic [BlockDimW-1:0]            width;
     logic [BlockDimW-1:0]            height;
@@ -325,6 +330,13 @@ package fj_pkg;
     logic [WorkW-1:0]                work;
     addr_t                           record_addr;
   } job_t;
+
+  // Job whose last coefficient has been read from its slot, t1 to sched
+  typedef struct packed {
+    logic [SlotW-1:0]     slot;
+    logic [BlockTagW-1:0] tag;
+    logic                 last_job;
+  } job_fetched_t;
 
   // One MQ decision
   typedef struct packed {
@@ -397,15 +409,15 @@ package fj_pkg;
   localparam int unsigned ChunkCountW = $clog2(BeatBytes) + 1;
 
   typedef struct packed {
-    chunk_kind_e                chunk;
-    channel_t                   channel;
-    context_t                   context_id;
-    logic [TileIndexW-1:0]      tile_index;
-    status_e                    status;
-    logic                       coder_overflow;
-    logic                       clip;
-    logic [BeatBytes-1:0][7:0]  data;
-    logic [ChunkCountW-1:0]     count;
+    chunk_kind_e               chunk;
+    channel_t                  channel;
+    context_t                  context_id;
+    logic [TileIndexW-1:0]     tile_index;
+    status_e                   status;
+    logic                      coder_overflow;
+    logic                      clip;
+    logic [BeatBytes-1:0][7:0] data;
+    logic [ChunkCountW-1:0]    count;
   } out_chunk_t;
 
   // Frame completion entry

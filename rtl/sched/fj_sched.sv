@@ -19,6 +19,7 @@ module fj_sched
           fj_pulse_if.dst                         readback_done,
           fj_stream_if.dst                        block_ready,
           fj_stream_if.src                        job          [       NumCoders],
+          fj_pulse_if.dst                         fetched      [       NumCoders],
           fj_alloc_if.sched                       alloc,
           fj_stream_if.src                        frame_coded,
           fj_pulse_if.dst                         tile_written,
@@ -149,6 +150,8 @@ module fj_sched
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Dispatch
+  logic         [       NumCoders-1:0]                   fetched_valid;
+  job_fetched_t [       NumCoders-1:0]                   fetched_data;
   logic         [       NumCoders-1:0]                   job_valid;
   logic         [       NumCoders-1:0]                   job_ready;
   job_t         [       NumCoders-1:0]                   job_data;
@@ -430,38 +433,40 @@ module fj_sched
   end
 
   fj_sched_dispatch u_dispatch (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .common_cap  (common_cap),
-      .recip       (recip),
-      .sum_recip   (sum_recip_q),
-      .slot_request(slot_request),
-      .grant_valid (slot_grant.valid),
-      .grant_ready (slot_grant.ready),
-      .grant_data  (grant_data),
-      .block_valid (block_ready.valid),
-      .block_accept(block_ready.ready),
-      .block_data  (block_ready_t'(block_ready.data)),
-      .job_valid   (job_valid),
-      .job_ready   (job_ready),
-      .job_data    (job_data),
-      .drain_valid (alloc.req_valid && alloc.req_ready),
-      .drain_coder (alloc.req_coder),
-      .done_valid  (alloc.done_valid),
-      .done_ready  (alloc.done_ready),
-      .done_coder  (alloc.done_coder),
-      .done_job    (alloc.done_job),
-      .done_error  (alloc.done_error),
-      .close_valid (close_valid),
-      .close_block (close_block)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .common_cap   (common_cap),
+      .recip        (recip),
+      .sum_recip    (sum_recip_q),
+      .slot_request (slot_request),
+      .grant_valid  (slot_grant.valid),
+      .grant_ready  (slot_grant.ready),
+      .grant_data   (grant_data),
+      .block_valid  (block_ready.valid),
+      .block_accept (block_ready.ready),
+      .block_data   (block_ready_t'(block_ready.data)),
+      .job_valid    (job_valid),
+      .job_ready    (job_ready),
+      .job_data     (job_data),
+      .fetched_valid(fetched_valid),
+      .fetched_data (fetched_data),
+      .done_valid   (alloc.done_valid),
+      .done_ready   (alloc.done_ready),
+      .done_coder   (alloc.done_coder),
+      .done_job     (alloc.done_job),
+      .done_error   (alloc.done_error),
+      .close_valid  (close_valid),
+      .close_block  (close_block)
   );
 
   assign slot_grant.data = grant_data;
 
   for (genvar k = 0; k < NumCoders; k++) begin : g_job
     assign job[k].valid = job_valid[k];
-    assign job[k].data  = job_data[k];
+    assign job[k].data = job_data[k];
     assign job_ready[k] = job[k].ready;
+    assign fetched_valid[k] = fetched[k].valid;
+    assign fetched_data[k] = job_fetched_t'(fetched[k].data);
   end
 
   for (genvar i = 0; i < NumPoisonSources; i++) begin : g_poison

@@ -5,11 +5,13 @@
 // matrix and its charge (work times 32768 / weight) and virtual finish time
 // are computed. Dispatch is WF2Q+: among the channels whose virtual start is
 // not ahead of the system virtual time, the smallest finish wins a coder, an
-// empty one first and otherwise one whose single job has asked for coded
-// space, so the coder scans its next job while the first drains. A winner
-// sits out the cycles its next candidate needs to come through, so we make
-// one decision per cycle but a channel wins at most every sixth. A job's done
-// brings the slot's next job in, or frees the slot after its last job.
+// empty one first and otherwise one whose single job has fetched its last
+// coefficient, so the coder fetches its next job while the first finishes. A
+// winner sits out the cycles its next candidate needs to come through, so we
+// make one decision per cycle but a channel wins at most every sixth. The
+// report of a job's last fetch brings the slot's next job in, or frees the
+// slot after the block's last job. Each block holds a tag from intake to the
+// done report of its last job, and done reports count down its jobs by tag.
 module fj_sched_dispatch
   import fj_pkg::*;
   import fj_sched_pkg::*;
@@ -39,15 +41,19 @@ module fj_sched_dispatch
     input  logic [NumCoders-1:0] job_ready,
     output job_t [NumCoders-1:0] job_data,
 
-    // Coded-space requests, which mark a coder's job as draining
-    input logic              drain_valid,
-    input logic [CoderW-1:0] drain_coder,
+    // Last fetch reports of the coders. The tag is read by the checker only.
+    input logic         [NumCoders-1:0] fetched_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input job_fetched_t [NumCoders-1:0] fetched_data,
+    /* verilator lint_on UNUSEDSIGNAL */
 
-    // Job completions
+    // Job completions, matched by their tag alone
     input  logic              done_valid,
     output logic              done_ready,
     input  logic [CoderW-1:0] done_coder,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  job_t              done_job,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic              done_error,
 
     // Block finished
@@ -63,7 +69,7 @@ module fj_sched_dispatch
   slot_state_e  [     NumSlots-1:0]                   state_q;
   channel_t     [     NumSlots-1:0]                   owner_q;
   logic         [     NumSlots-1:0][    NumSlots-1:0] older_q;
-  logic         [     NumSlots-1:0]                   error_q;
+  logic         [     NumSlots-1:0][   BlockTagW-1:0] slot_tag_q;
   logic         [  NumChannels-1:0][CommonCountW-1:0] common_count_q;
 
   // Block headers and current jobs
@@ -105,20 +111,49 @@ module fj_sched_dispatch
   logic         [JobTableAddrW-1:0]                   table_write_addr;
   logic         [    JobEntryW-1:0]                   table_write_data;
 
+  // Block tags
+  logic         [ NumBlockTags-1:0]                   tag_valid_q;
+  channel_t     [ NumBlockTags-1:0]                   tag_channel_q;
+  context_t     [ NumBlockTags-1:0]                   tag_context_q;
+  logic         [ NumBlockTags-1:0][  TileIndexW-1:0] tag_tile_q;
+  logic         [ NumBlockTags-1:0][        JobW-1:0] tag_left_q;
+  logic         [ NumBlockTags-1:0]                   tag_error_q;
+  logic         [ NumBlockTags-1:0]                   tag_busy;
+  logic                                               tag_free_q;
+  logic         [    BlockTagW-1:0]                   tag_next_q;
+
+  // Last fetch reports
+  logic         [    NumCoders-1:0]                   fetch_pending_q;
+  job_fetched_t [    NumCoders-1:0]                   fetch_report_q;
+  logic                                               fetch_pick;
+  logic         [    NumCoders-1:0]                   fetch_onehot;
+  logic         [       CoderW-1:0]                   fetch_coder;
+  logic                                               fetch1_q;
+  logic         [       CoderW-1:0]                   fetch1_coder_q;
+  // The tag of a fetch report is read by the checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  job_fetched_t                                       fetch1_report_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                               fetch1_last;
+  logic         [   SlotIndexW-1:0]                   fetch1_slot;
+  channel_t                                           fetch_slot_owner;
+  logic         [         JobW-1:0]                   fetch_slot_index;
+  logic                                               next2_q;
+  logic         [   SlotIndexW-1:0]                   next2_slot_q;
+
   // Completions
   logic                                               done1_q;
   logic         [       CoderW-1:0]                   done1_coder_q;
-  // A completion is matched by its slot, job and frame
-  /* verilator lint_off UNUSEDSIGNAL */
-  job_t                                               done1_job_q;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic         [    BlockTagW-1:0]                   done1_tag_q;
   logic                                               done1_error_q;
-  logic                                               next2_q;
-  logic         [   SlotIndexW-1:0]                   next2_slot_q;
+  logic         [         JobW-1:0]                   done_left;
+  channel_t                                           done_channel;
+  context_t                                           done_context;
+  logic         [   TileIndexW-1:0]                   done_tile;
+  logic                                               done_tag_error;
+  logic                                               done_closes;
   logic                                               close_valid_q;
   block_done_t                                        close_q;
-  logic                                               done_slot_error;
-  channel_t                                           done_slot_owner;
   logic         [     NumSlots-1:0]                   intake_onehot;
 
   // Dispatch pipeline: candidate (1), charge (2), finish time (3), order (4)
@@ -153,7 +188,7 @@ module fj_sched_dispatch
   logic         [  NumChannels-1:0]                   eligible;
   logic         [  NumChannels-1:0]                   winner;
   logic         [    NumCoders-1:0][  CoderJobsW-1:0] coder_jobs_q;
-  logic         [    NumCoders-1:0]                   coder_drains_q;
+  logic         [    NumCoders-1:0]                   coder_fetched_q;
   logic         [    NumCoders-1:0]                   coder_loading;
   logic         [    NumCoders-1:0]                   coder_empty;
   logic         [    NumCoders-1:0]                   coder_room;
@@ -164,6 +199,7 @@ module fj_sched_dispatch
   channel_t                                           issue_channel_q;
   logic         [   SlotIndexW-1:0]                   issue_slot_q;
   logic         [       CoderW-1:0]                   issue_coder_q;
+  logic         [    BlockTagW-1:0]                   issue_tag;
   logic         [        WorkW-1:0]                   issue_work_q;
   vtime_t                                             issue_charge_q;
   vtime_t                                             issue_vtime_q;
@@ -263,10 +299,11 @@ module fj_sched_dispatch
 
   // -------------------------------------------------------------------------
   // Block intake: jobs 1 and up go to the job table, one per cycle, and the
-  // slot becomes ready once they are written
+  // slot becomes ready once they are written. A block is taken only while a
+  // tag is free, and takes that tag as it becomes ready.
 
   assign intake_count = (block_data.job_count == '0) ? JobW'(1) : block_data.job_count;
-  assign block_accept = rst_n && !intake_q;
+  assign block_accept = rst_n && !intake_q && tag_free_q;
   assign intake_write = intake_q && intake_index_q < intake_data_q.job_count;
   assign intake_finish = intake_q && !intake_write;
 
@@ -311,8 +348,107 @@ module fj_sched_dispatch
   );
 
   // -------------------------------------------------------------------------
-  // Completions: the coder has room again, and the slot takes its next job or
-  // goes back to the free pool
+  // Block tags. The lowest free tag is found a cycle ahead, from the tags in
+  // use and the one being taken, because intakes are at least two cycles
+  // apart.
+
+  assign tag_busy = tag_valid_q | (intake_finish ? NumBlockTags'(1) << tag_next_q : '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tag_free_q <= 1'b0;
+      tag_next_q <= '0;
+    end else begin
+      tag_free_q <= 1'b0;
+      tag_next_q <= '0;
+      for (int t = NumBlockTags - 1; t >= 0; t--) begin
+        if (!tag_busy[t]) begin
+          tag_free_q <= 1'b1;
+          tag_next_q <= BlockTagW'(t);
+        end
+      end
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Last fetch reports: each coder's report waits in its own register, one is
+  // taken per cycle, and the slot takes its next job or goes back to the free
+  // pool. A coder reports its next job's fetch only after this one has been
+  // taken, because that job is issued only then.
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_pending_q <= '0;
+    end else begin
+      for (int k = 0; k < NumCoders; k++) begin
+        if (fetched_valid[k]) fetch_pending_q[k] <= 1'b1;
+        else if (fetch_onehot[k]) fetch_pending_q[k] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < NumCoders; k++) begin
+      if (fetched_valid[k]) fetch_report_q[k] <= fetched_data[k];
+    end
+  end
+
+  fj_rr_arb #(
+      .N(NumCoders)
+  ) u_fetch_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (fetch_pending_q),
+      .hold       (1'b0),
+      .ready      (1'b1),
+      .grant_valid(fetch_pick),
+      .grant      (fetch_onehot),
+      .grant_index(fetch_coder)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) fetch1_q <= 1'b0;
+    else fetch1_q <= fetch_pick;
+  end
+
+  always_ff @(posedge clk) begin
+    if (fetch_pick) fetch1_coder_q <= fetch_coder;
+    for (int k = 0; k < NumCoders; k++) begin
+      if (fetch_onehot[k]) fetch1_report_q <= fetch_report_q[k];
+    end
+  end
+
+  assign fetch1_slot = fetch1_report_q.slot;
+  assign fetch1_last = fetch1_report_q.last_job;
+
+  // Slot arrays are read through loops over their entries, because the slot
+  // index can name more entries than there are slots
+  always_comb begin
+    fetch_slot_owner = '0;
+    fetch_slot_index = '0;
+    for (int s = 0; s < NumSlots; s++) begin
+      if (fetch1_slot == SlotIndexW'(s)) begin
+        fetch_slot_owner = owner_q[s];
+        fetch_slot_index = job_index_q[s];
+      end
+    end
+  end
+
+  assign table_read = fetch1_q && !fetch1_last;
+  assign table_read_addr = {fetch1_slot, JobSelW'(fetch_slot_index + 1'b1)};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) next2_q <= 1'b0;
+    else next2_q <= table_read;
+  end
+
+  always_ff @(posedge clk) begin
+    if (table_read) next2_slot_q <= fetch1_slot;
+  end
+
+  // -------------------------------------------------------------------------
+  // Completions: the coder has room again, and the tag counts the job down.
+  // The block closes with the last of its done reports.
 
   assign done_ready = rst_n;
 
@@ -324,49 +460,79 @@ module fj_sched_dispatch
   always_ff @(posedge clk) begin
     if (done_valid && done_ready) begin
       done1_coder_q <= done_coder;
-      done1_job_q   <= done_job;
+      done1_tag_q   <= done_job.tag;
       done1_error_q <= done_error;
     end
   end
 
-  assign table_read = done1_q && !done1_job_q.last_job;
-  assign table_read_addr = {done1_job_q.slot, JobSelW'(done1_job_q.job_index + 1'b1)};
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      next2_q       <= 1'b0;
-      close_valid_q <= 1'b0;
-    end else begin
-      next2_q       <= table_read;
-      close_valid_q <= done1_q && done1_job_q.last_job;
-    end
-  end
-
-  // Slot arrays are read through loops over their entries, because the slot
-  // index can name more entries than there are slots
+  // Tag arrays are read through loops over their entries, because the tag
+  // index can name more entries than there are tags
   always_comb begin
-    done_slot_error = 1'b0;
-    done_slot_owner = '0;
-    for (int s = 0; s < NumSlots; s++) begin
-      if (done1_job_q.slot == SlotIndexW'(s)) begin
-        done_slot_error = error_q[s];
-        done_slot_owner = owner_q[s];
+    done_left    = '0;
+    done_channel = '0;
+    done_context = '0;
+    done_tile    = '0;
+    done_tag_error = 1'b0;
+    for (int t = 0; t < NumBlockTags; t++) begin
+      if (done1_tag_q == BlockTagW'(t)) begin
+        done_left    = tag_left_q[t];
+        done_channel = tag_channel_q[t];
+        done_context = tag_context_q[t];
+        done_tile    = tag_tile_q[t];
+        done_tag_error = tag_error_q[t];
       end
     end
   end
 
+  assign done_closes = done1_q && done_left == JobW'(1);
+
   always_ff @(posedge clk) begin
-    if (table_read) next2_slot_q <= done1_job_q.slot;
-    if (done1_q && done1_job_q.last_job) begin
-      close_q.channel    <= done1_job_q.channel;
-      close_q.context_id <= done1_job_q.context_id;
-      close_q.tile_index <= done1_job_q.tile_index;
-      close_q.error      <= done1_error_q || done_slot_error;
+    if (!rst_n) close_valid_q <= 1'b0;
+    else close_valid_q <= done_closes;
+  end
+
+  always_ff @(posedge clk) begin
+    if (done_closes) begin
+      close_q.channel    <= done_channel;
+      close_q.context_id <= done_context;
+      close_q.tile_index <= done_tile;
+      close_q.error      <= done1_error_q || done_tag_error;
     end
   end
 
   assign close_valid = close_valid_q;
   assign close_block = close_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tag_valid_q <= '0;
+      tag_left_q  <= '0;
+      tag_error_q <= '0;
+    end else begin
+      for (int t = 0; t < NumBlockTags; t++) begin
+        if (done1_q && done1_tag_q == BlockTagW'(t)) begin
+          tag_left_q[t] <= done_left - 1'b1;
+          if (done1_error_q) tag_error_q[t] <= 1'b1;
+          if (done_closes) tag_valid_q[t] <= 1'b0;
+        end
+        if (intake_finish && tag_next_q == BlockTagW'(t)) begin
+          tag_valid_q[t] <= 1'b1;
+          tag_left_q[t]  <= intake_data_q.job_count;
+          tag_error_q[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int t = 0; t < NumBlockTags; t++) begin
+      if (intake_finish && tag_next_q == BlockTagW'(t)) begin
+        tag_channel_q[t] <= intake_data_q.channel;
+        tag_context_q[t] <= intake_data_q.context_id;
+        tag_tile_q[t]    <= intake_data_q.tile_index;
+      end
+    end
+  end
 
   // -------------------------------------------------------------------------
   // Slot state, ownership and age
@@ -376,7 +542,6 @@ module fj_sched_dispatch
       state_q        <= {NumSlots{SLOT_FREE}};
       owner_q        <= '0;
       older_q        <= '0;
-      error_q        <= '0;
       common_count_q <= '0;
     end else begin
       for (int c = 0; c < NumChannels; c++) begin
@@ -384,8 +549,8 @@ module fj_sched_dispatch
         count = common_count_q[c];
         if (grant_pick && grant_channel == channel_t'(c) && grant_slot >= SlotIndexW'(NumReservedSlots))
           count = count + 1'b1;
-        if (done1_q && done1_job_q.last_job && done_slot_owner == channel_t'(c) &&
-            done1_job_q.slot >= SlotIndexW'(NumReservedSlots))
+        if (fetch1_q && fetch1_last && fetch_slot_owner == channel_t'(c) &&
+            fetch1_slot >= SlotIndexW'(NumReservedSlots))
           count = count - 1'b1;
         common_count_q[c] <= count;
       end
@@ -401,7 +566,6 @@ module fj_sched_dispatch
         if (intake_finish) begin
           if (intake_data_q.slot == SlotIndexW'(s)) begin
             state_q[s] <= SLOT_READY;
-            error_q[s] <= 1'b0;
             older_q[s] <= '0;
           end else begin
             older_q[s] <= older_q[s] | intake_onehot;
@@ -411,11 +575,10 @@ module fj_sched_dispatch
         // job taken by a coder
         if (issue_q && issue_slot_q == SlotIndexW'(s)) state_q[s] <= SLOT_CODING;
 
-        // job done: the slot waits for its next job, whose table entry
-        // arrives in the next cycle
-        if (done1_q && done1_job_q.slot == SlotIndexW'(s)) begin
-          state_q[s] <= done1_job_q.last_job ? SLOT_FREE : SLOT_READY;
-          if (done1_error_q) error_q[s] <= 1'b1;
+        // last coefficient fetched: the slot waits for its next job, whose
+        // table entry arrives in the next cycle
+        if (fetch1_q && fetch1_slot == SlotIndexW'(s)) begin
+          state_q[s] <= fetch1_last ? SLOT_FREE : SLOT_READY;
         end
       end
     end
@@ -430,6 +593,7 @@ module fj_sched_dispatch
     for (int s = 0; s < NumSlots; s++) begin
       if (intake_finish && intake_data_q.slot == SlotIndexW'(s)) begin
         header_q[s] <= intake_data_q;
+        slot_tag_q[s] <= tag_next_q;
         job_last_q[s] <= intake_data_q.job_count - 1'b1;
         job_index_q[s] <= '0;
         job_work_q[s] <= intake_data_q.job_work[0];
@@ -484,16 +648,16 @@ module fj_sched_dispatch
   end
 
   // A channel with a block ready or in a coder is backlogged, even while it
-  // has no job ready between two jobs of a block
+  // has no job ready between two jobs of a block. Such a block holds a tag
+  // until its last job is done.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       busy_q <= '0;
     end else begin
       for (int c = 0; c < NumChannels; c++) begin
         busy_q[c] <= 1'b0;
-        for (int s = 0; s < NumSlots; s++) begin
-          if (owner_q[s] == channel_t'(c) && (state_q[s] == SLOT_READY || state_q[s] == SLOT_CODING))
-            busy_q[c] <= 1'b1;
+        for (int t = 0; t < NumBlockTags; t++) begin
+          if (tag_valid_q[t] && tag_channel_q[t] == channel_t'(c)) busy_q[c] <= 1'b1;
         end
       end
     end
@@ -568,17 +732,18 @@ module fj_sched_dispatch
     end
   end
 
-  // Coder choice. A coder takes a second job only once its first has asked
-  // for coded space. Were it given one as soon as it has a free bank, a
-  // channel with many slots would keep two jobs in every coder and take the
-  // coders by its slot count rather than its weight. A coder whose job
+  // Coder choice. A coder takes a second job only once its first has fetched
+  // its last coefficient, which every job does, one without coded bytes too.
+  // Were it given one as soon as it has a free bank, a channel with many
+  // slots would keep two jobs in every coder and take the coders by its slot
+  // count rather than its weight. A coder whose job
   // register is full, or is being loaded, takes no other job until the coder
   // has taken that one.
   for (genvar k = 0; k < NumCoders; k++) begin : g_coder_room
     assign coder_loading[k] = job_valid_q[k] || (issue_q && issue_coder_q == CoderW'(k));
     assign coder_empty[k] = coder_jobs_q[k] == '0 && !coder_loading[k];
     assign coder_room[k] = !coder_loading[k] &&
-        (coder_jobs_q[k] == '0 || (coder_jobs_q[k] < CoderJobsW'(CoderJobs) && coder_drains_q[k]));
+        (coder_jobs_q[k] == '0 || (coder_jobs_q[k] < CoderJobsW'(CoderJobs) && coder_fetched_q[k]));
   end
 
   always_comb begin
@@ -701,9 +866,11 @@ module fj_sched_dispatch
     issue_top    = '0;
     issue_planes = '0;
     issue_work   = '0;
+    issue_tag    = '0;
     for (int s = 0; s < NumSlots; s++) begin
       if (issue_slot_q == SlotIndexW'(s)) begin
         issue_header = header_q[s];
+        issue_tag    = slot_tag_q[s];
         issue_owner  = owner_q[s];
         issue_index  = job_index_q[s];
         issue_last   = job_last_q[s];
@@ -721,6 +888,7 @@ module fj_sched_dispatch
     issue_job.tile_index   = issue_header.tile_index;
     issue_job.block_index  = issue_header.block_index;
     issue_job.slot         = issue_slot_q;
+    issue_job.tag          = issue_tag;
     issue_job.band         = issue_header.band;
     issue_job.width        = issue_header.width;
     issue_job.height       = issue_header.height;
@@ -735,15 +903,15 @@ module fj_sched_dispatch
     issue_job.record_addr  = issue_header.record_addr;
   end
 
-  // Jobs held by each coder, from issue to the done report. A coder's drain
-  // mark is set by its space request and cleared by its next issue. The
-  // request that comes with an issue belongs to the older job, so the issue
-  // wins, and the new job has not drained.
+  // Jobs held by each coder, from issue to the done report. A coder's fetched
+  // mark is set by its last fetch report and cleared by its next issue. The
+  // report taken with an issue belongs to the older job, so the issue wins,
+  // and the new job has not fetched.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       job_valid_q    <= '0;
       coder_jobs_q   <= '0;
-      coder_drains_q <= '0;
+      coder_fetched_q <= '0;
     end else begin
       for (int k = 0; k < NumCoders; k++) begin
         logic issued;
@@ -754,8 +922,8 @@ module fj_sched_dispatch
         else if (job_ready[k]) job_valid_q[k] <= 1'b0;
         if (issued && !finished) coder_jobs_q[k] <= coder_jobs_q[k] + 1'b1;
         else if (finished && !issued) coder_jobs_q[k] <= coder_jobs_q[k] - 1'b1;
-        if (issued) coder_drains_q[k] <= 1'b0;
-        else if (drain_valid && drain_coder == CoderW'(k)) coder_drains_q[k] <= 1'b1;
+        if (issued) coder_fetched_q[k] <= 1'b0;
+        else if (fetch1_q && fetch1_coder_q == CoderW'(k)) coder_fetched_q[k] <= 1'b1;
       end
     end
   end

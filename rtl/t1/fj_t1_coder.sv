@@ -16,7 +16,8 @@ module fj_t1_coder
 
     fj_stream_if.dst    job,
     fj_slot_rd_if.coder slot,
-    fj_sym_if.t1        sym
+    fj_sym_if.t1        sym,
+    fj_pulse_if.src     fetched
 );
 
   // Job banks. Jobs go into the banks in turn and leave them in the same
@@ -86,6 +87,10 @@ module fj_t1_coder
   logic                                                 handoff_taken;
   logic                                                 fetch_idle;
   logic                                                 fetch_start;
+  logic                                                 fetch_end;
+  logic                                                 fetch_end_bank;
+  logic                                                 report_valid_q;
+  job_fetched_t                                         report_q;
   logic                                                 stat_valid;
   logic                                                 stat_ready;
   logic                                                 stat_last;
@@ -221,11 +226,31 @@ module fj_t1_coder
       .mask_top    (mask_top_q),
       .mask_next   (mask_next_q),
       .idle        (fetch_idle),
+      .fetched     (fetch_end),
+      .fetched_bank(fetch_end_bank),
       .slot        (slot),
       .column_valid(column_valid),
       .column      (column),
       .column_pop  (column_pop)
   );
+
+  // Last fetch report, which lets fj_sched free the slot or offer the
+  // block's next job while this one is still scanned and coded
+  always_ff @(posedge clk) begin
+    if (!rst_n) report_valid_q <= 1'b0;
+    else report_valid_q <= fetch_end;
+  end
+
+  always_ff @(posedge clk) begin
+    if (fetch_end) begin
+      report_q.slot     <= bank_job_q[fetch_end_bank].slot;
+      report_q.tag      <= bank_job_q[fetch_end_bank].tag;
+      report_q.last_job <= bank_job_q[fetch_end_bank].last_job;
+    end
+  end
+
+  assign fetched.valid = report_valid_q;
+  assign fetched.data  = report_q;
 
   // Scan stall: every lane that takes decisions must have room for a whole
   // coefficient, and a lane that closes a pass with no decision must have room

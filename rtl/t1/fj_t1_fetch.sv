@@ -16,14 +16,17 @@ module fj_t1_fetch
     // Job banks, each held from its start to its final pad
     input  logic                    start,
     input  logic                    start_bank,
-    input  logic [       SlotW-1:0] slot_id   [NumBanks],
-    input  logic [   BlockDimW-1:0] width     [NumBanks],
-    input  logic [   BlockDimW-1:0] height    [NumBanks],
-    input  logic [StripeCountW-1:0] stripes   [NumBanks],
-    input  logic [      ShiftW-1:0] shift     [NumBanks],
-    input  logic [        MagW-1:0] mask_top  [NumBanks],
-    input  logic [        MagW-1:0] mask_next [NumBanks],
+    input  logic [       SlotW-1:0] slot_id     [NumBanks],
+    input  logic [   BlockDimW-1:0] width       [NumBanks],
+    input  logic [   BlockDimW-1:0] height      [NumBanks],
+    input  logic [StripeCountW-1:0] stripes     [NumBanks],
+    input  logic [      ShiftW-1:0] shift       [NumBanks],
+    input  logic [        MagW-1:0] mask_top    [NumBanks],
+    input  logic [        MagW-1:0] mask_next   [NumBanks],
     output logic                    idle,
+    // Last read of a job answered
+    output logic                    fetched,
+    output logic                    fetched_bank,
 
     fj_slot_rd_if.coder slot,
 
@@ -46,6 +49,7 @@ module fj_t1_fetch
     logic               pad;
     logic               final_column;
     logic               complete;
+    logic               job_end;
     logic               half;
     logic [RowW-1:0]    rows;
     logic [StripeW-1:0] stripe;
@@ -114,10 +118,12 @@ module fj_t1_fetch
         issue.complete = 1'b1;
         issue.rows = '0;
         issue.final_column = stripes[bank] == '0;
+        issue.job_end = stripes[bank] == '0;
       end
       SEQ_COLUMN: begin
         issue.valid = half || credit;
         issue.complete = half || !need_second;
+        issue.job_end = issue.complete && last_column && last_stripe;
       end
       SEQ_TRAIL: begin
         issue.valid = credit;
@@ -205,6 +211,10 @@ module fj_t1_fetch
 
   assign delivered = tag_pipe[SlotReadLatency-1];
   assign response_due = delivered.valid && !delivered.pad;
+
+  // A job without planes reads nothing, and ends with its lead pad
+  assign fetched = delivered.valid && delivered.job_end;
+  assign fetched_bank = delivered.bank;
 
   // Column assembly
   always_ff @(posedge clk) begin

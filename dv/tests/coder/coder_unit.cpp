@@ -35,7 +35,7 @@ constexpr int kSlotLatency = 3;
 constexpr int kSlotWordBits = 39;
 constexpr int kSlotAddrBits = 11;
 constexpr int kSlotBits = 5;
-constexpr int kJobBits = 155;
+constexpr int kJobBits = 160;
 constexpr int kSymbolBits = 6;
 constexpr int kStatBits = 37;
 constexpr int kChannels = 8;
@@ -91,6 +91,7 @@ struct Job {
   uint32_t tile_index = 0;
   uint32_t block_index = 0;
   uint32_t slot = 0;
+  uint32_t tag = 0;
   uint32_t band = 0;
   uint32_t width = 0;
   uint32_t height = 0;
@@ -107,7 +108,7 @@ struct Job {
   bool operator==(const Job& other) const {
     return channel == other.channel && context_id == other.context_id &&
            tile_index == other.tile_index && block_index == other.block_index &&
-           slot == other.slot && band == other.band && width == other.width &&
+           slot == other.slot && tag == other.tag && band == other.band && width == other.width &&
            height == other.height && num_planes == other.num_planes &&
            zero_planes == other.zero_planes && job_index == other.job_index &&
            last_job == other.last_job && top_plane == other.top_plane &&
@@ -124,12 +125,13 @@ struct JobField {
 };
 
 // record_addr, work, layer_passes, plane_count, top_plane, last_job, job_index,
-// zero_planes, num_planes, height, width, band, slot, block_index, tile_index,
+// zero_planes, num_planes, height, width, band, tag, slot, block_index, tile_index,
 // context_id, channel
 constexpr JobField kRecordAddr{0, 32}, kWork{32, 16}, kLayerPasses{48, 6}, kPlaneCount{72, 5},
     kTopPlane{77, 5}, kLastJob{82, 1}, kJobIndex{83, 5}, kZeroPlanes{88, 5}, kNumPlanes{93, 5},
-    kHeight{98, 7}, kWidth{105, 7}, kBand{112, 2}, kSlot{114, 5}, kBlockIndex{119, 16},
-    kTileIndex{135, 16}, kContextId{151, 1}, kChannel{152, 3};
+    kHeight{98, 7}, kWidth{105, 7}, kBand{112, 2}, kTag{114, 5}, kSlot{119, 5}, kBlockIndex{124, 16},
+    kTileIndex{140, 16}, kContextId{156, 1}, kChannel{157, 3};
+constexpr int kBlockTags = 30;
 
 template <class T>
 void put_job(T& port, int base, const Job& job) {
@@ -147,6 +149,7 @@ void put_job(T& port, int base, const Job& job) {
   put(kHeight, job.height);
   put(kWidth, job.width);
   put(kBand, job.band);
+  put(kTag, job.tag);
   put(kSlot, job.slot);
   put(kBlockIndex, job.block_index);
   put(kTileIndex, job.tile_index);
@@ -174,6 +177,7 @@ Job get_job(const T& port, int base) {
   job.width = get(kWidth);
   job.band = get(kBand);
   job.slot = get(kSlot);
+  job.tag = get(kTag);
   job.block_index = get(kBlockIndex);
   job.tile_index = get(kTileIndex);
   job.context_id = get(kContextId);
@@ -222,6 +226,7 @@ enum class Split { kWhole, kGroups, kSingle, kTruncated };
 
 struct JobResult {
   bool done = false;
+  bool fetched = false;  // its last fetch was reported
   bool error = false;
   uint64_t accept_cycle = 0;
   uint64_t scan_end_cycle = 0;
@@ -244,7 +249,7 @@ struct Block {
   std::vector<JobResult> results;
   int coded_passes = 0;
   size_t next_job = 0;
-  bool job_in_flight = false;
+  bool job_in_flight = false;  // its next job waits for the last fetch of the one before
   bool finished = false;
   bool error = false;
   bool overflow = false;
@@ -365,6 +370,7 @@ class Bench : public fj::Agent {
     if (tick.in_reset) return;
     commit_done(tick);
     commit_jobs(tick);
+    commit_fetched(tick);
     commit_slots(tick);
     commit_memory(tick);
     commit_alloc(tick);
@@ -386,9 +392,18 @@ class Bench : public fj::Agent {
       for (const auto& held : in_flight_[c]) {
         Block& block = blocks_[held.first];
         block.job_in_flight = false;
+        block.next_job = std::min(block.next_job, static_cast<size_t>(held.second));
+        if (block.results[held.second].fetched) interrupted_fetched_++;
         block.results[held.second] = JobResult();
+        // a slot filled over after its last fetch is read back again
+        if (block.slot >= 0 && slot_retired_[block.slot]) {
+          slot_retired_[block.slot] = false;
+          slot_owner_[block.slot] = -1;
+          block.slot = -1;
+        }
         interrupted_jobs_++;
       }
+      fetch_reads_[c] = 0;
       in_flight_[c].clear();
       monitor_jobs_[c].clear();
       slot_pipe_[c].clear();
@@ -425,7 +440,7 @@ class Bench : public fj::Agent {
         for (const Block& block : blocks_)
           if (!block.finished && (block.job_in_flight || block.next_job > 0)) started++;
         for (const Block& block : blocks_)
-          if (!block.finished && !block.job_in_flight &&
+          if (!block.finished && !block.job_in_flight && block.next_job < block.jobs.size() &&
               (block.next_job > 0 || started < settings_.blocks_at_once))
             ready.push_back(block.id);
         // a new block needs a free slot
@@ -481,6 +496,8 @@ class Bench : public fj::Agent {
       if (settings_.trace_jobs)
         std::printf("INFO cycle %" PRIu64 ": coder %d takes %s\n", tick.cycle, c, job_text(block.jobs[j]).c_str());
       block.results[j].coder = c;
+      block.next_job = j + 1;
+      if (j > 0 && !block.results[j - 1].done) jobs_overlapped_++;
       in_flight_[c].push_back({block.id, j});
       monitor_jobs_[c].push_back({block.id, j});
       presented_[c] = -1;
@@ -535,6 +552,52 @@ class Bench : public fj::Agent {
   bool attribute_writes(Block& block, int j, int coder, uint64_t data_addr, uint64_t data_span,
                         uint64_t first_valid, bool* any_error);
 
+  // Slot reads of a job with plane_count planes
+  static int reads_of(const Job& job) {
+    if (job.plane_count == 0) return 0;
+    int reads = 0;
+    for (int row = 0; row < static_cast<int>(job.height); row += 4)
+      reads += static_cast<int>(job.width) * (static_cast<int>(job.height) - row > 2 ? 2 : 1);
+    return reads;
+  }
+
+  // Last fetch reports: the coder's oldest job not yet reported, after every
+  // slot read of that job has been answered. The block's next job may then go
+  // to any coder. After its last job the slot is filled with all ones, and a
+  // later read is an error. The slot is given to another block only after
+  // the block is done, which keeps the job order of the gap runs.
+  void commit_fetched(const fj::Tick& tick) {
+    for (int c = 0; c < kCoders; c++) {
+      if (!get_bits(top_.fetched_valid, c, 1)) continue;
+      fetch_reports_++;
+      auto held = in_flight_[c].begin();
+      while (held != in_flight_[c].end() && blocks_[held->first].results[held->second].fetched) ++held;
+      if (held == in_flight_[c].end()) {
+        sim_.error("coder %d reports a last fetch with no job left to fetch", c);
+        continue;
+      }
+      Block& block = blocks_[held->first];
+      const Job& job = block.jobs[held->second];
+      const std::string where = job_text(job);
+      const uint32_t slot = static_cast<uint32_t>(get_bits(top_.fetched_slot, c * kSlotBits, kSlotBits));
+      const uint32_t tag = static_cast<uint32_t>(get_bits(top_.fetched_tag, c * 5, 5));
+      const bool last = get_bits(top_.fetched_last, c, 1);
+      sim_.check(slot == job.slot && tag == job.tag && last == static_cast<bool>(job.last_job),
+                 "coder %d: last fetch of %s reports slot %u tag %u last %d", c, where.c_str(), slot, tag, last);
+      sim_.check(fetch_reads_[c] == reads_of(job), "coder %d: last fetch of %s after %d slot reads, expected %d", c,
+                 where.c_str(), fetch_reads_[c], reads_of(job));
+      sim_.check(fetch_reads_[c] == 0 || tick.cycle > last_read_cycle_[c] + kSlotLatency,
+                 "coder %d: last fetch of %s reported before its last read was answered", c, where.c_str());
+      fetch_reads_[c] = 0;
+      block.results[held->second].fetched = true;
+      if (static_cast<size_t>(held->second) + 1 == block.next_job) block.job_in_flight = false;
+      if (!job.last_job) continue;
+      for (auto& word : slots_[block.slot]) word = (1ull << kSlotWordBits) - 1;
+      slot_retired_[block.slot] = true;
+      fetch_released_++;
+    }
+  }
+
   // Slots
   void drive_slots(const fj::Tick& tick) {
     for (int c = 0; c < kCoders; c++) {
@@ -560,11 +623,15 @@ class Bench : public fj::Agent {
       bool owned = false;
       for (const auto& held : in_flight_[c])
         if (blocks_[held.first].slot == slot) owned = true;
+      if (slot < kSlots && slot_retired_[slot] && slot_read_errors_++ < 5)
+        sim_.error("coder %d reads slot %d after the last fetch of its block", c, slot);
       if (!owned && slot_read_errors_++ < 5)
         sim_.error("coder %d reads slot %d, which holds none of its jobs", c, slot);
       const uint64_t word = slot < kSlots ? slots_[slot][addr] : 0;
       slot_pipe_[c].push_back({tick.cycle + kSlotLatency, word});
       slot_reads_[c]++;
+      fetch_reads_[c]++;
+      last_read_cycle_[c] = tick.cycle;
     }
   }
 
@@ -807,8 +874,15 @@ class Bench : public fj::Agent {
   std::vector<uint8_t> memory_;
   std::array<std::vector<uint64_t>, kSlots> slots_;
   std::array<int, kSlots> slot_owner_;
+  std::array<bool, kSlots> slot_retired_{};
   std::deque<std::pair<uint64_t, uint64_t>> slot_pipe_[kCoders];
   uint64_t slot_reads_[kCoders] = {};
+  int fetch_reads_[kCoders] = {};
+  uint64_t last_read_cycle_[kCoders] = {};
+  uint64_t fetch_reports_ = 0;
+  uint64_t fetch_released_ = 0;
+  int interrupted_fetched_ = 0;
+  uint64_t jobs_overlapped_ = 0;
   int slot_read_errors_ = 0;
 
   int presented_[kCoders];
@@ -943,15 +1017,17 @@ uint32_t read32(const std::vector<uint8_t>& memory, uint64_t addr) {
 void Bench::check_job(Block& block, int j, int coder, bool error, uint64_t first_valid, uint64_t cycle) {
   const Job& job = block.jobs[j];
   JobResult& result = block.results[j];
+  sim_.check(result.fetched, "%s done before its last fetch was reported", job_text(job).c_str());
   result.done = true;
   jobs_done_++;
   result.done_cycle = cycle;
   result.error = error;
-  block.job_in_flight = false;
-  block.next_job = j + 1;
-  if (job.last_job) {
+  bool block_done = true;
+  for (const JobResult& other : block.results) block_done = block_done && other.done;
+  if (block_done) {
     block.finished = true;
     slot_owner_[block.slot] = -1;
+    slot_retired_[block.slot] = false;
   }
   sim_.check(result.coder == coder, "%s done by coder %d, given to coder %d", job_text(job).c_str(), coder,
              result.coder);
@@ -1103,7 +1179,7 @@ void Bench::check_job(Block& block, int j, int coder, bool error, uint64_t first
     }
   }
 
-  if (job.last_job) check_record_header(block);
+  if (block_done) check_record_header(block);
   if (sim_.checker().errors() != errors_before && failed_jobs_++ < 40)
     std::printf("INFO failing job: %s kind %s coder %d: %d of %d passes with wrong length (first %d), %d with "
                 "wrong bytes, %" PRIu64 " errors\n",
@@ -1303,11 +1379,11 @@ void Bench::final_checks() {
     if (!block.finished) {
       const Job& job = block.jobs[std::min(block.next_job, block.jobs.size() - 1)];
       if (unfinished++ == 0)
-        sim_.error("not finished: %s (%zu of %zu jobs done)", job_text(job).c_str(), block.next_job,
+        sim_.error("not finished: %s (%zu of %zu jobs given)", job_text(job).c_str(), block.next_job,
                    block.jobs.size());
       std::printf("INFO not finished: %s kind %s, %s, coder %d\n", job_text(job).c_str(), kind_name(block.kind),
-                  block.job_in_flight ? "in flight" : "not given",
-                  block.job_in_flight ? block.results[block.next_job].coder : -1);
+                  block.job_in_flight ? "fetching" : "not given",
+                  block.job_in_flight ? block.results[block.next_job - 1].coder : -1);
   for (int c = 0; c < kCoders; c++)
     if (presented_[c] >= 0 || !in_flight_[c].empty())
       std::printf("INFO coder %d: job of block %d presented, %zu jobs accepted and not done\n", c,
@@ -1341,6 +1417,11 @@ void Bench::final_checks() {
   std::printf("INFO %" PRIu64 " blocks decoded exactly from the coded data, %" PRIu64
               " passes differ from the model's bytes but decode right\n", exact_blocks_, decodable_mismatches_);
   sim_.check(exact_blocks_ > 0, "no block was decoded in full");
+  std::printf("INFO %" PRIu64 " last fetch reports, %" PRIu64 " slots filled over at a last fetch, %" PRIu64
+              " jobs taken before an earlier job of their block was done\n",
+              fetch_reports_, fetch_released_, jobs_overlapped_);
+  sim_.check(fetch_reports_ == jobs_done_ + static_cast<uint64_t>(interrupted_fetched_),
+             "%" PRIu64 " last fetch reports for %" PRIu64 " jobs done", fetch_reports_, jobs_done_);
   std::printf("INFO %" PRIu64 " write bursts, %" PRIu64 " allocations, slot reads", aw_count_, alloc_count_);
   for (int c = 0; c < kCoders; c++) std::printf(" %" PRIu64, slot_reads_[c]);
   std::printf("\n");
@@ -1479,6 +1560,7 @@ void make_jobs(fj::Rng& rng, Block& block, Split split, uint32_t record_addr) {
     job.context_id = context_id;
     job.tile_index = tile;
     job.block_index = static_cast<uint32_t>(block.id);
+    job.tag = static_cast<uint32_t>(block.id % kBlockTags);
     job.band = static_cast<uint32_t>(block.code.orientation);
     job.width = static_cast<uint32_t>(block.code.width);
     job.height = static_cast<uint32_t>(block.code.height);

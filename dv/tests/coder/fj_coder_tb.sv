@@ -24,6 +24,12 @@ module fj_coder_tb
     input  logic [NumCoders-1:0]                slot_rsp_valid,
     input  logic [NumCoders-1:0][SlotWordW-1:0] slot_rsp_data,
 
+    // Last fetch reports
+    output logic [NumCoders-1:0]                fetched_valid,
+    output logic [NumCoders-1:0][    SlotW-1:0] fetched_slot,
+    output logic [NumCoders-1:0][BlockTagW-1:0] fetched_tag,
+    output logic [NumCoders-1:0]                fetched_last,
+
     // Write client
     output logic                 mem_aw_valid,
     input  logic                 mem_aw_ready,
@@ -87,6 +93,7 @@ module fj_coder_tb
 
   fj_stream_if #(.T(job_t)) job_if[NumCoders] ();
   fj_slot_rd_if slot_if[NumCoders] ();
+  fj_pulse_if #(.T(job_fetched_t)) fetched_if[NumCoders] ();
   fj_sym_if sym_if[NumCoders] ();
   fj_mem_wr_if mem_if ();
   fj_alloc_if alloc_if ();
@@ -106,6 +113,11 @@ module fj_coder_tb
     assign slot_req_addr[c] = slot_if[c].req_addr;
     assign slot_if[c].rsp_valid = slot_rsp_valid[c];
     assign slot_if[c].rsp_data = slot_rsp_data[c];
+
+    assign fetched_valid[c] = fetched_if[c].valid;
+    assign fetched_slot[c] = fetched_if[c].data.slot;
+    assign fetched_tag[c] = fetched_if[c].data.tag;
+    assign fetched_last[c] = fetched_if[c].data.last_job;
 
     assign mon_job_valid[c] = sym_if[c].job_valid;
     assign mon_job_ready[c] = sym_if[c].job_ready;
@@ -164,11 +176,12 @@ module fj_coder_tb
   assign event_data = event_if.data;
 
   fj_t1 u_t1 (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .job  (job_if),
-      .slot (slot_if),
-      .sym  (sym_if)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .job    (job_if),
+      .slot   (slot_if),
+      .sym    (sym_if),
+      .fetched(fetched_if)
   );
 
   fj_mq #(

@@ -35,8 +35,8 @@ module fj_sched_tb
     output logic [NumChannels-1:0][QueueCountW-1:0] mon_frames_in_flight,
     output logic                                    mon_start_valid,
     output logic                                    mon_start_ready,
-    output logic [           ChannelW-1:0]          mon_start_channel,
-    output logic [           ContextW-1:0]          mon_start_context,
+    output logic [   ChannelW-1:0]                  mon_start_channel,
+    output logic [   ContextW-1:0]                  mon_start_context,
 
     // completions of fj_sched, observed on their way into the register file
     output logic                mon_compl_valid,
@@ -57,29 +57,29 @@ module fj_sched_tb
     input  logic [         2:0] out_compl_status,
 
     // admitted tiles
-    output logic                                    tile_valid,
-    input  logic                                    tile_ready,
-    output logic [       ChannelW-1:0]              tile_channel,
-    output logic [       ContextW-1:0]              tile_context,
-    output logic [     TileIndexW-1:0]              tile_index,
-    output logic                                    tile_first,
-    output logic                                    tile_last_tile,
-    output logic [                1:0]              tile_format,
-    output logic [                1:0]              tile_mct,
-    output logic                                    tile_filter,
-    output logic [         LevelW-1:0]              tile_levels,
-    output logic                                    tile_block_32,
-    output logic [                3:0]              tile_depth,
-    output logic [         CoordW-1:0]              tile_x0,
-    output logic [         CoordW-1:0]              tile_y0,
-    output logic [         CoordW-1:0]              tile_x1,
-    output logic [         CoordW-1:0]              tile_y1,
-    output logic [         CoordW-1:0]              tile_image_x0,
-    output logic [         CoordW-1:0]              tile_image_y0,
-    output logic [NumComponents-1:0][AxiAddrW-1:0]  tile_plane_addr,
-    output logic [NumComponents-1:0][ StrideW-1:0]  tile_plane_stride,
-    output logic [       AxiAddrW-1:0]              tile_coef_base,
-    output logic [       AxiAddrW-1:0]              tile_coded_base,
+    output logic                                   tile_valid,
+    input  logic                                   tile_ready,
+    output logic [     ChannelW-1:0]               tile_channel,
+    output logic [     ContextW-1:0]               tile_context,
+    output logic [   TileIndexW-1:0]               tile_index,
+    output logic                                   tile_first,
+    output logic                                   tile_last_tile,
+    output logic [              1:0]               tile_format,
+    output logic [              1:0]               tile_mct,
+    output logic                                   tile_filter,
+    output logic [       LevelW-1:0]               tile_levels,
+    output logic                                   tile_block_32,
+    output logic [              3:0]               tile_depth,
+    output logic [       CoordW-1:0]               tile_x0,
+    output logic [       CoordW-1:0]               tile_y0,
+    output logic [       CoordW-1:0]               tile_x1,
+    output logic [       CoordW-1:0]               tile_y1,
+    output logic [       CoordW-1:0]               tile_image_x0,
+    output logic [       CoordW-1:0]               tile_image_y0,
+    output logic [NumComponents-1:0][AxiAddrW-1:0] tile_plane_addr,
+    output logic [NumComponents-1:0][ StrideW-1:0] tile_plane_stride,
+    output logic [     AxiAddrW-1:0]               tile_coef_base,
+    output logic [     AxiAddrW-1:0]               tile_coded_base,
 
     // read-back side
     input  logic [NumChannels-1:0] slot_request,
@@ -93,23 +93,23 @@ module fj_sched_tb
     input logic [  ContextW-1:0] readback_context,
     input logic [TileIndexW-1:0] readback_tile,
 
-    input  logic                                block_valid,
-    output logic                                block_ready,
-    input  logic [    ChannelW-1:0]             block_channel,
-    input  logic [    ContextW-1:0]             block_context,
-    input  logic [  TileIndexW-1:0]             block_tile,
-    input  logic [ BlockIndexW-1:0]             block_index,
-    input  logic [       SlotW-1:0]             block_slot,
-    input  logic [             1:0]             block_band,
-    input  logic [   BlockDimW-1:0]             block_width,
-    input  logic [   BlockDimW-1:0]             block_height,
-    input  logic [      PlaneW-1:0]             block_num_planes,
-    input  logic [      PlaneW-1:0]             block_zero_planes,
-    input  logic [   MaxLayers-1:0][ PassW-1:0] block_layer_passes,
-    input  logic [        JobW-1:0]             block_job_count,
-    input  logic [     MaxJobs-1:0][PlaneW-1:0] block_job_plane_count,
-    input  logic [     MaxJobs-1:0][ WorkW-1:0] block_job_work,
-    input  logic [    AxiAddrW-1:0]             block_record_addr,
+    input  logic                               block_valid,
+    output logic                               block_ready,
+    input  logic [   ChannelW-1:0]             block_channel,
+    input  logic [   ContextW-1:0]             block_context,
+    input  logic [ TileIndexW-1:0]             block_tile,
+    input  logic [BlockIndexW-1:0]             block_index,
+    input  logic [      SlotW-1:0]             block_slot,
+    input  logic [            1:0]             block_band,
+    input  logic [  BlockDimW-1:0]             block_width,
+    input  logic [  BlockDimW-1:0]             block_height,
+    input  logic [     PlaneW-1:0]             block_num_planes,
+    input  logic [     PlaneW-1:0]             block_zero_planes,
+    input  logic [  MaxLayers-1:0][ PassW-1:0] block_layer_passes,
+    input  logic [       JobW-1:0]             block_job_count,
+    input  logic [    MaxJobs-1:0][PlaneW-1:0] block_job_plane_count,
+    input  logic [    MaxJobs-1:0][ WorkW-1:0] block_job_work,
+    input  logic [   AxiAddrW-1:0]             block_record_addr,
 
     // coder jobs, one lane per coder
     output logic [NumCoders-1:0]                             job_valid,
@@ -119,6 +119,7 @@ module fj_sched_tb
     output logic [NumCoders-1:0][ TileIndexW-1:0]            job_tile,
     output logic [NumCoders-1:0][BlockIndexW-1:0]            job_block,
     output logic [NumCoders-1:0][      SlotW-1:0]            job_slot,
+    output logic [NumCoders-1:0][  BlockTagW-1:0]            job_tag,
     output logic [NumCoders-1:0][            1:0]            job_band,
     output logic [NumCoders-1:0][  BlockDimW-1:0]            job_width,
     output logic [NumCoders-1:0][  BlockDimW-1:0]            job_height,
@@ -132,37 +133,44 @@ module fj_sched_tb
     output logic [NumCoders-1:0][      WorkW-1:0]            job_work,
     output logic [NumCoders-1:0][   AxiAddrW-1:0]            job_record_addr,
 
+    // last fetch reports, one lane per coder
+    input logic [NumCoders-1:0]                fetched_valid,
+    input logic [NumCoders-1:0][    SlotW-1:0] fetched_slot,
+    input logic [NumCoders-1:0][BlockTagW-1:0] fetched_tag,
+    input logic [NumCoders-1:0]                fetched_last,
+
     // coded-area space and job completion
-    input  logic                                 alloc_req_valid,
-    output logic                                 alloc_req_ready,
-    input  logic [      CoderW-1:0]              alloc_req_coder,
-    input  logic [    ChannelW-1:0]              alloc_req_channel,
-    input  logic [    ContextW-1:0]              alloc_req_context,
-    input  logic [  TileIndexW-1:0]              alloc_req_tile,
-    input  logic [            31:0]              alloc_req_bytes,
-    output logic                                 alloc_rsp_valid,
-    output logic [    AxiAddrW-1:0]              alloc_rsp_addr,
-    input  logic                                 done_valid,
-    output logic                                 done_ready,
-    input  logic [      CoderW-1:0]              done_coder,
-    input  logic                                 done_error,
-    input  logic [    ChannelW-1:0]              done_channel,
-    input  logic [    ContextW-1:0]              done_context,
-    input  logic [  TileIndexW-1:0]              done_tile,
-    input  logic [ BlockIndexW-1:0]              done_block,
-    input  logic [       SlotW-1:0]              done_slot,
-    input  logic [             1:0]              done_band,
-    input  logic [   BlockDimW-1:0]              done_width,
-    input  logic [   BlockDimW-1:0]              done_height,
-    input  logic [      PlaneW-1:0]              done_num_planes,
-    input  logic [      PlaneW-1:0]              done_zero_planes,
-    input  logic [        JobW-1:0]              done_index,
-    input  logic                                 done_last,
-    input  logic [      PlaneW-1:0]              done_top_plane,
-    input  logic [      PlaneW-1:0]              done_plane_count,
-    input  logic [   MaxLayers-1:0][  PassW-1:0] done_layer_passes,
-    input  logic [       WorkW-1:0]              done_work,
-    input  logic [    AxiAddrW-1:0]              done_record_addr,
+    input  logic                              alloc_req_valid,
+    output logic                              alloc_req_ready,
+    input  logic [     CoderW-1:0]            alloc_req_coder,
+    input  logic [   ChannelW-1:0]            alloc_req_channel,
+    input  logic [   ContextW-1:0]            alloc_req_context,
+    input  logic [ TileIndexW-1:0]            alloc_req_tile,
+    input  logic [           31:0]            alloc_req_bytes,
+    output logic                              alloc_rsp_valid,
+    output logic [   AxiAddrW-1:0]            alloc_rsp_addr,
+    input  logic                              done_valid,
+    output logic                              done_ready,
+    input  logic [     CoderW-1:0]            done_coder,
+    input  logic                              done_error,
+    input  logic [   ChannelW-1:0]            done_channel,
+    input  logic [   ContextW-1:0]            done_context,
+    input  logic [ TileIndexW-1:0]            done_tile,
+    input  logic [BlockIndexW-1:0]            done_block,
+    input  logic [      SlotW-1:0]            done_slot,
+    input  logic [  BlockTagW-1:0]            done_tag,
+    input  logic [            1:0]            done_band,
+    input  logic [  BlockDimW-1:0]            done_width,
+    input  logic [  BlockDimW-1:0]            done_height,
+    input  logic [     PlaneW-1:0]            done_num_planes,
+    input  logic [     PlaneW-1:0]            done_zero_planes,
+    input  logic [       JobW-1:0]            done_index,
+    input  logic                              done_last,
+    input  logic [     PlaneW-1:0]            done_top_plane,
+    input  logic [     PlaneW-1:0]            done_plane_count,
+    input  logic [  MaxLayers-1:0][PassW-1:0] done_layer_passes,
+    input  logic [      WorkW-1:0]            done_work,
+    input  logic [   AxiAddrW-1:0]            done_record_addr,
 
     // frames for rate control
     output logic                  coded_valid,
@@ -199,6 +207,7 @@ module fj_sched_tb
   fj_pulse_if #(.T(tile_ref_t)) readback_done ();
   fj_stream_if #(.T(block_ready_t)) block_in ();
   fj_stream_if #(.T(job_t)) job[NumCoders] ();
+  fj_pulse_if #(.T(job_fetched_t)) fetched[NumCoders] ();
   fj_alloc_if alloc ();
   fj_stream_if #(.T(frame_coded_t)) frame_coded ();
   fj_pulse_if #(.T(tile_ref_t)) tile_written ();
@@ -227,7 +236,7 @@ module fj_sched_tb
 
   for (genvar i = 0; i < NumEventSources; i++) begin : g_event_idle
     assign event_in[i].valid = 1'b0;
-    assign event_in[i].data = '0;
+    assign event_in[i].data  = '0;
   end
 
   assign ring.commit_valid = 1'b0;
@@ -316,6 +325,7 @@ module fj_sched_tb
     assign job_tile[c] = job[c].data.tile_index;
     assign job_block[c] = job[c].data.block_index;
     assign job_slot[c] = job[c].data.slot;
+    assign job_tag[c] = job[c].data.tag;
     assign job_band[c] = job[c].data.band;
     assign job_width[c] = job[c].data.width;
     assign job_height[c] = job[c].data.height;
@@ -328,6 +338,10 @@ module fj_sched_tb
     assign job_layer_passes[c] = job[c].data.layer_passes;
     assign job_work[c] = job[c].data.work;
     assign job_record_addr[c] = job[c].data.record_addr;
+    assign fetched[c].valid = fetched_valid[c];
+    assign fetched[c].data.slot = fetched_slot[c];
+    assign fetched[c].data.tag = fetched_tag[c];
+    assign fetched[c].data.last_job = fetched_last[c];
   end
 
   // coded space and job completion
@@ -349,6 +363,7 @@ module fj_sched_tb
   assign alloc.done_job.tile_index = done_tile;
   assign alloc.done_job.block_index = done_block;
   assign alloc.done_job.slot = done_slot;
+  assign alloc.done_job.tag = done_tag;
   assign alloc.done_job.band = band_e'(done_band);
   assign alloc.done_job.width = done_width;
   assign alloc.done_job.height = done_height;
@@ -428,6 +443,7 @@ module fj_sched_tb
       .readback_done(readback_done),
       .block_ready  (block_in),
       .job          (job),
+      .fetched      (fetched),
       .alloc        (alloc),
       .frame_coded  (frame_coded),
       .tile_written (tile_written),

@@ -29,6 +29,7 @@ constexpr unsigned kChannels = 8;
 constexpr unsigned kContexts = 2;
 constexpr unsigned kCoders = 6;
 constexpr unsigned kSlots = 24;
+constexpr unsigned kBlockTags = 30;
 constexpr unsigned kCommonSlots = 8;
 constexpr unsigned kReservedSlots = 2;
 constexpr unsigned kPoisonSources = 5;
@@ -284,7 +285,8 @@ struct Block {
   uint32_t record_addr = 0;
   unsigned dispatched = 0;
   unsigned done = 0;
-  bool in_coder = false;
+  bool fetching = false;  // a job is issued whose last fetch is not reported yet
+  unsigned tag = 0;
   uint64_t ready_cycle = 0;
 };
 
@@ -381,17 +383,20 @@ struct Channel {
   uint64_t admitted_samples = 0;
 };
 
-// A coder holds up to two jobs. It is given the second only once the first
-// has asked for coded space, scans it while the first drains, and drains it
-// once the first is done.
+// A coder holds up to two jobs. It reports the last fetch of a job during its
+// scan, is given the second job only after that, scans it while the first
+// drains, and drains it once the first is done. A job of no bytes asks for no
+// coded space.
 struct CoderJob {
   Block* block = nullptr;
   unsigned job = 0;
+  unsigned tag = 0;
   int stage = 0;  // 0 queued, 1 coding, 5 coded behind a draining job, 2 waiting for space, 3 writing, 4 reporting
   uint64_t until = 0;
+  uint64_t fetch_at = 0;
   uint32_t bytes = 0;
   bool error = false;
-  bool asked = false;  // its coded-space request was taken
+  bool fetched = false;  // its last fetch was reported
 };
 
 constexpr size_t kCoderJobs = 2;
@@ -470,6 +475,9 @@ class Bench : public fj::Agent {
       ch.active = reset_config();
     }
     for (auto& slot : slots_) slot = nullptr;
+    for (auto& slot : slot_last_) slot = nullptr;
+    for (auto& owner : tag_owner_) owner = nullptr;
+    tags_held_ = 0;
     for (Coder& coder : coders_) coder = Coder();
     fe_busy_until_ = 0;
     fe_tile_ = nullptr;
@@ -528,6 +536,7 @@ class Bench : public fj::Agent {
     check_.check(!top_.tile_valid && !top_.grant_valid && !top_.coded_valid && !top_.mon_compl_valid,
                  "an output valid is high with nothing to do");
     check_.check(get_bits(top_.job_valid, 0, kCoders) == 0, "a job is offered with nothing to do");
+    check_.check(tags_held_ == 0, "%u block tags in use with every block done", tags_held_);
   }
 
   // drive: inputs for this cycle
@@ -595,6 +604,12 @@ class Bench : public fj::Agent {
   }
 
   uint64_t max_common_seen() const { return max_common_; }
+  unsigned tags_held() const { return tags_held_; }
+  unsigned max_tags_held() const { return max_tags_held_; }
+  uint64_t zero_byte_jobs() const { return zero_byte_jobs_; }
+  uint64_t behind_zero_byte() const { return behind_zero_byte_; }
+  uint64_t regrant_before_done() const { return regrant_before_done_; }
+  uint64_t jobs_overlapped() const { return jobs_overlapped_; }
   const std::vector<std::unique_ptr<Frame>>& frames() const { return frames_; }
   uint64_t misplaced() const { return misplaced_; }
   // placements counted per ring kind: 0 coefficient, 1 coded
@@ -657,6 +672,7 @@ class Bench : public fj::Agent {
     top_.readback_valid = 0;
     top_.block_valid = 0;
     top_.job_ready = 0;
+    top_.fetched_valid = 0;
     top_.alloc_req_valid = 0;
     top_.done_valid = 0;
     top_.coded_ready = 0;
@@ -728,22 +744,43 @@ class Bench : public fj::Agent {
     top_.block_record_addr = block.record_addr;
   }
 
+  // The last fetch comes at least 12 cycles before the scan ends, which covers
+  // the scheduler taking the report ahead of the job's done
   void start_coding(CoderJob& job) {
     job.stage = 1;
-    job.until = cycle_ + knobs_.coder_base + job.block->work[job.job] / std::max(1u, knobs_.coder_div);
+    const uint64_t length = knobs_.coder_base + job.block->work[job.job] / std::max(1u, knobs_.coder_div);
+    job.until = cycle_ + length;
+    job.fetch_at = cycle_ + 1 + (length > 13 ? rng_.below(length - 12) : 0);
+  }
+
+  // A coded job asks for space, and one with no bytes writes its record only
+  void start_drain(unsigned k, CoderJob& job) {
+    if (job.bytes == 0) {
+      job.stage = 3;
+      job.until = cycle_ + 1 + knobs_.write_cycles;
+      ++zero_byte_jobs_;
+    } else {
+      job.stage = 2;
+      alloc_queue_.push_back(k);
+    }
   }
 
   void drive_coders() {
     uint32_t ready = 0;
+    uint32_t fetched = 0;
     for (unsigned k = 0; k < kCoders; ++k) {
       Coder& coder = coders_[k];
       // a coder holding two jobs keeps ready high, so a third job sent to it is seen
       if (coder.jobs.size() >= kCoderJobs || maybe_ready()) ready |= 1u << k;
       for (size_t i = 0; i < coder.jobs.size(); ++i) {
         CoderJob& job = coder.jobs[i];
+        if (job.stage == 1 && !job.fetched && cycle_ >= job.fetch_at) {
+          report_fetch(k, job);
+          fetched |= 1u << k;
+        }
         if (job.stage == 1 && cycle_ >= job.until) {
-          job.stage = i == 0 ? 2 : 5;
-          if (i == 0) alloc_queue_.push_back(k);
+          job.stage = 5;
+          if (i == 0) start_drain(k, job);
           if (i + 1 < coder.jobs.size()) start_coding(coder.jobs[i + 1]);
         } else if (job.stage == 3 && cycle_ >= job.until) {
           job.stage = 4;
@@ -752,6 +789,7 @@ class Bench : public fj::Agent {
       }
     }
     top_.job_ready = ready;
+    top_.fetched_valid = fetched;
 
     // space requests, one at a time
     if (alloc_presenting_ < 0 && alloc_outstanding_ < 0 && !alloc_queue_.empty() && maybe_ready()) {
@@ -785,6 +823,7 @@ class Bench : public fj::Agent {
       top_.done_tile = block.tile->shape.index;
       top_.done_block = block.index;
       top_.done_slot = block.slot;
+      top_.done_tag = coder.tag;
       top_.done_band = shape.band;
       top_.done_width = shape.width & 0x7f;
       top_.done_height = shape.height & 0x7f;
@@ -1216,6 +1255,7 @@ class Bench : public fj::Agent {
     ++tile->next_request;
     ch.request = false;
     block->slot = s;
+    if (slot_last_[s] && slot_last_[s]->done < slot_last_[s]->job_count) ++regrant_before_done_;
     slots_[s] = block;
     ++ch.held_slots;
     // the cap of the channel's newest live frame applies; we allow the largest of its live frames
@@ -1295,16 +1335,30 @@ class Bench : public fj::Agent {
                         "job (channel %u tile %u block %u job %u) sent to coder %u, which holds two jobs", c, t, b, j,
                         k))
         continue;
-      check_.check(coder.jobs.empty() || coder.jobs.front().asked,
-                   "job (channel %u tile %u block %u job %u) sent to coder %u, whose job has not asked for space", c, t,
-                   b, j, k);
+      check_.check(coder.jobs.empty() || coder.jobs.front().fetched,
+                   "job (channel %u tile %u block %u job %u) sent to coder %u, whose job has not fetched its last "
+                   "coefficient",
+                   c, t, b, j, k);
       Tile* tile = find_tile(c, ctx, t);
       Block* block = (tile && b < tile->blocks.size()) ? tile->blocks[b].get() : nullptr;
       if (!check_.check(block && block->ready, "job for channel %u context %u tile %u block %u, which is not ready", c,
                         ctx, t, b))
         continue;
-      check_.check(!block->in_coder, "channel %u tile %u block %u: job %u sent while job %u is still coding", c, t, b,
-                   j, block->dispatched - 1);
+      check_.check(!block->fetching, "channel %u tile %u block %u: job %u sent while job %u is still fetching", c, t,
+                   b, j, block->dispatched - 1);
+      const unsigned tag = get_bits(top_.job_tag, 5 * k, 5);
+      if (j == 0) {
+        if (check_.check(tag < kBlockTags && tag_owner_[tag] == nullptr,
+                         "channel %u tile %u block %u: first job carries tag %u, which is in use", c, t, b, tag)) {
+          tag_owner_[tag] = block;
+          ++tags_held_;
+          max_tags_held_ = std::max(max_tags_held_, tags_held_);
+        }
+        block->tag = tag;
+      } else {
+        check_.check(tag == block->tag, "channel %u tile %u block %u: job %u carries tag %u, the block took %u", c, t,
+                     b, j, tag, block->tag);
+      }
       if (!check_.check(j == block->dispatched && j < block->job_count,
                         "channel %u tile %u block %u: job %u sent, expected job %u of %u", c, t, b, j,
                         block->dispatched, block->job_count))
@@ -1342,16 +1396,19 @@ class Bench : public fj::Agent {
       expect(get_bits(top_.job_record_addr, 32 * k, 32), block->record_addr, "record_addr");
 
       ++block->dispatched;
-      block->in_coder = true;
+      block->fetching = true;
+      if (block->dispatched > 1 && block->done + 1 < block->dispatched) ++jobs_overlapped_;
       CoderJob taken;
       taken.block = block;
       taken.job = j;
+      taken.tag = tag;
       const uint64_t share = block->frame->spec.cfg.coded_budget() / block->job_count;
       taken.bytes = block->plane_count[j] == 0 ? 0 : static_cast<uint32_t>(rng_.range(1, share > 16 ? share - 16 : 1));
       taken.error = block->frame->plan_error && !block->frame->poison_expected && rng_.chance(0.5);
       if (taken.error) block->frame->poison_expected = true;
       // the scan is free unless the job ahead is still being scanned
       const bool behind = !coder.jobs.empty();
+      if (behind && coder.jobs.front().bytes == 0) ++behind_zero_byte_;
       if (coder.jobs.empty() || coder.jobs.back().stage != 1) start_coding(taken);
       coder.jobs.push_back(taken);
       dispatches_.push_back(DispatchRecord{cycle_, c, block->work[j], j == 0, behind});
@@ -1360,9 +1417,27 @@ class Bench : public fj::Agent {
     }
   }
 
+  // Last fetch of a job: its block's next job may go to any coder, and the
+  // last job's slot is free for the next grant
+  void report_fetch(unsigned k, CoderJob& job) {
+    Block* block = job.block;
+    job.fetched = true;
+    block->fetching = false;
+    set_bits(top_.fetched_slot, 5 * k, 5, block->slot);
+    set_bits(top_.fetched_tag, 5 * k, 5, job.tag);
+    set_bits(top_.fetched_last, k, 1, job.job + 1 == block->job_count);
+    if (job.job + 1 < block->job_count) return;
+    Channel& ch = channels_[block->channel];
+    if (trace_)
+      std::printf("TRACE %" PRIu64 " free ch%u slot %u tile %u block %u\n", cycle_, block->channel, block->slot,
+                  block->tile->shape.index, block->index);
+    slots_[block->slot] = nullptr;
+    slot_last_[block->slot] = block;
+    --ch.held_slots;
+  }
+
   void commit_alloc() {
     if (top_.alloc_req_valid && top_.alloc_req_ready) {
-      coders_[alloc_presenting_].jobs.front().asked = true;
       alloc_outstanding_ = alloc_presenting_;
       alloc_presenting_ = -1;
       alloc_since_ = cycle_;
@@ -1398,21 +1473,16 @@ class Bench : public fj::Agent {
     Coder& coder = coders_[done_presenting_];
     done_presenting_ = -1;
     Block* block = coder.jobs.front().block;
-    block->in_coder = false;
     ++block->done;
     coder.jobs.pop_front();
     // the next job drains once its scan has ended
-    if (!coder.jobs.empty() && coder.jobs.front().stage == 5) {
-      coder.jobs.front().stage = 2;
-      alloc_queue_.push_back(static_cast<unsigned>(&coder - coders_.data()));
-    }
+    if (!coder.jobs.empty() && coder.jobs.front().stage == 5)
+      start_drain(static_cast<unsigned>(&coder - coders_.data()), coder.jobs.front());
     if (block->done < block->job_count) return;
-    Channel& ch = channels_[block->channel];
-    if (trace_)
-      std::printf("TRACE %" PRIu64 " free ch%u slot %u tile %u block %u\n", cycle_, block->channel, block->slot,
-                  block->tile->shape.index, block->index);
-    slots_[block->slot] = nullptr;
-    --ch.held_slots;
+    if (tag_owner_[block->tag] == block) {
+      tag_owner_[block->tag] = nullptr;
+      --tags_held_;
+    }
     Tile* tile = block->tile;
     ++tile->blocks_done;
     ++block->frame->blocks_done;
@@ -1481,7 +1551,7 @@ class Bench : public fj::Agent {
     for (unsigned c = 0; c < kChannels; ++c) {
       bool ready = false;
       for (const Block* block : slots_)
-        if (block && block->channel == c && block->ready && !block->in_coder && block->dispatched < block->job_count)
+        if (block && block->channel == c && block->ready && !block->fetching && block->dispatched < block->job_count)
           ready = true;
       if (!ready) ++idle_cycles_[c];
       // longest wait of a channel with a ready job, in cycles and in jobs sent to others
@@ -1537,6 +1607,10 @@ class Bench : public fj::Agent {
   uint64_t cycle_ = 0;
   std::array<Channel, kChannels> channels_;
   std::array<Block*, kSlots> slots_{};
+  std::array<Block*, kSlots> slot_last_{};  // block that last freed each slot
+  std::array<Block*, kBlockTags> tag_owner_{};
+  unsigned tags_held_ = 0, max_tags_held_ = 0;
+  uint64_t zero_byte_jobs_ = 0, behind_zero_byte_ = 0, regrant_before_done_ = 0, jobs_overlapped_ = 0;
   std::array<Coder, kCoders> coders_;
   std::vector<std::unique_ptr<Frame>> frames_;
   Tile* fe_tile_ = nullptr;
@@ -2044,8 +2118,9 @@ void test_reset(Context& t) {
   // the register writes already posted finish first; the units keep working meanwhile
   for (unsigned c = 0; c < kChannels; ++c) t.bench.channel(c).to_post.clear();
   t.seq.run([&] { return t.bus.idle(); }, 5000, "register writes finish before the reset");
-  std::printf("phase: reset in mid-traffic at cycle %" PRIu64 ", frames finished so far %u\n", t.sim.cycle(),
-              t.bench.frames_finished());
+  std::printf("phase: reset in mid-traffic at cycle %" PRIu64 ", frames finished so far %u, %u block tags in use\n",
+              t.sim.cycle(), t.bench.frames_finished(), t.bench.tags_held());
+  t.sim.check(t.bench.tags_held() > 0, "no block tag in use at the reset in mid-traffic");
   random_phase(t, 3, false, 0);
 }
 
@@ -2491,6 +2566,14 @@ int main(int argc, char** argv) {
     test_frame_overlap(t);
     test_reset(t);
     random_phase(t, 10, false, 0);
+    std::printf("tags: at most %u in use; %" PRIu64 " jobs without bytes, %" PRIu64
+                " jobs sent behind one, %" PRIu64 " slots granted again before the last done of their block, %"
+                PRIu64 " jobs sent before an earlier job of their block was done\n",
+                bench.max_tags_held(), bench.zero_byte_jobs(), bench.behind_zero_byte(), bench.regrant_before_done(),
+                bench.jobs_overlapped());
+    sim.check(bench.behind_zero_byte() > 0, "no job was sent to a coder whose job had no bytes");
+    sim.check(bench.regrant_before_done() > 0, "no slot was granted again before its block's last done");
+    sim.check(bench.jobs_overlapped() > 0, "no job was sent before an earlier job of its block was done");
   }
   std::printf("slots: at most %" PRIu64 " held beyond the reserved ones\n", bench.max_common_seen());
   std::printf("placement: %" PRIu64 " reservations not at the head or at the base after a wrap\n", bench.misplaced());

@@ -12,3 +12,4 @@ s/^\(  localparam int unsigned AxiAddrW = \)32;$/\15;/
 s/^\(  localparam int unsigned VtimeW = \)32;$/\18;/
 s/^\(  localparam int unsigned RecipW = \)16;$/\14;/
 s/^\(  localparam int unsigned DispatchCostShift = \)8;$/\10;/
+s/^\(  localparam int unsigned BlockTagW = \)5;$/\13;/
