@@ -284,9 +284,12 @@ add two of their own. A frame must complete within 400,000 cycles plus 60 for
 each input sample and 400 for each code-block, and a run of several channels
 fails once no frame has completed for 150,000 cycles plus 400 for each
 code-block of the frames in flight. Rate control and the packet builder spend
-about 96 and 44 cycles on a block, whatever its size, one after the other, so
-the block term allows nearly three times that. It matters for small precincts,
-where a 96 x 64 frame of one-sample blocks has 6,144 blocks.
+a fixed time on a block, whatever its size, so the block term matters for
+small precincts. A 96 x 64 frame of one-sample blocks has 6,144 blocks and
+takes 782,834 cycles, about 127 a block (``make test-full
+TESTS=multi_sample_blocks``), and the 4 x 4 blocks of ``multi_small_blocks``
+take about 160 a block on four channels, so the block term allows two and a
+half to three times that.
 
 Runs in CI
 ----------

@@ -40,8 +40,8 @@ constexpr uint32_t kScratchBytes = 32u << 20;
 constexpr uint32_t kDefaultRing = 1u << 20;
 
 // Cycles that one code-block may add to a frame's watchdogs. Rate control and the packet builder
-// take about 96 and 44 cycles a block one after the other, whatever its size, so this allows for
-// nearly three times that.
+// spend a fixed time on every block, whatever its size, and a 96x64 frame of one-sample blocks
+// takes about 130 cycles a block, so this allows for three times that.
 constexpr uint64_t kBlockCycles = 400;
 
 // Holds any lossless codestream of the test set; below 2^31, so the adaptation's target needs no 33rd bit

@@ -111,28 +111,28 @@ codestream_selftest_CPP := dv/tests/top_multi/codestream_selftest.cpp dv/gen/ffd
 codestream_selftest_SEEDS := 1 2 3
 
 # A 96x64 frame of one-sample blocks (6,144 blocks in one tile) against the model; prints its cycles
-# beside its watchdog limit
+# beside its watchdog limit. The cycle limit is about 2.5 times what the frame takes.
 TESTS += multi_sample_blocks
 multi_sample_blocks_TOP        := fj_top
 multi_sample_blocks_F          := dv/tests/top/tb.f
 multi_sample_blocks_CPP        := $(TOP_MULTI_CPP)
 multi_sample_blocks_BUILD_AS   := multi_short
 multi_sample_blocks_SEEDS      := 1
-multi_sample_blocks_CYCLES     := 6000000
+multi_sample_blocks_CYCLES     := 2000000
 multi_sample_blocks_ARGS       := $(TOP_MULTI_ARGS)
 multi_sample_blocks_SIMULATORS := verilator
 multi_sample_blocks_OUTSIDE_CI := 1
 
 # Frames of 4x4 blocks on four channels, 5/3 and 9/7, some cut into jobs of one plane, with every
-# write response 400 cycles late, so that many blocks are fetched between one block's last fetch and its
-# done report
+# write response 400 cycles late, so that many blocks are fetched between one block's last fetch
+# and its done report. The cycle limit is about 2.7 times what a seed takes.
 TESTS += multi_small_blocks
 multi_small_blocks_TOP        := fj_top
 multi_small_blocks_F          := dv/tests/top/tb.f
 multi_small_blocks_CPP        := $(TOP_MULTI_CPP)
 multi_small_blocks_BUILD_AS   := multi_short
 multi_small_blocks_SEEDS      := 1 2
-multi_small_blocks_CYCLES     := 6000000
+multi_small_blocks_CYCLES     := 500000
 multi_small_blocks_ARGS       := $(TOP_MULTI_ARGS)
 multi_small_blocks_SIMULATORS := verilator
 multi_small_blocks_OUTSIDE_CI := 1
