@@ -480,10 +480,11 @@ mutants:
 # Each unit gets a top with flat ports (pnr/flat_top.py), is synthesized under the layout
 # SDC, placed and routed by the stock flow with pnr/config.mk, checked by
 # pnr/check_reports.py and proved equal to its text. Everything goes to build/pnr/<unit>,
-# and make pnr prints one line per unit. PNR_UNITS runs a subset, in the order given.
+# and make pnr prints one line per unit. PNR_UNITS runs a subset, in the order given, smallest
+# first by default.
 
-PNR_UNITS ?= fj_rdest fj_csr fj_out fj_t1_coder fj_mq_coder fj_mem fj_ingest fj_sched fj_rate fj_t2 \
-  fj_dwt fj_cbuild
+PNR_UNITS ?= fj_mem fj_ingest fj_out fj_t2 fj_t1_coder fj_rdest fj_csr fj_mq_coder fj_sched fj_cbuild \
+  fj_dwt fj_rate
 PNR_HOME := $(CURDIR)/pnr
 PNR_DIR := $(BUILD)/pnr
 PNR_SDC := pnr/fj_unit.sdc
@@ -544,7 +545,7 @@ pnr-eq:
 	$(call PNR_REF_CMD,$(PNR_UNIT),$(PNR_UNIT_DIR)/eq/in,-f dv/macros/macros.f $(PNR_WRAPPER)) \
 	  > $(PNR_UNIT_DIR)/eq/ref.log 2>&1
 	cp $(PNR_RESULTS)/6_final.v $(PNR_UNIT_DIR)/eq/in/net.v
-	cd $(PNR_UNIT_DIR)/eq && golden_x=free; \
+	cd $(PNR_UNIT_DIR)/eq || exit 1; golden_x=free; \
 	  if grep -qE '^(x|undriven|full_case|parallel_case) ' in/ref.findings; then golden_x=dont_care; fi; \
 	  $(call PNR_EQ_JOB,$(PNR_UNIT)) > job.yaml && $(PNR_EQ_CMD) > run.log 2>&1; \
 	  status=$$?; tail -3 run.log; [ $$status = 0 ] || { echo "pnr: no proof for $(PNR_UNIT), exit $$status"; exit 1; }
