@@ -293,6 +293,31 @@ test of every build, from X. A test without ``+short`` handling runs its
 whole case in four states, bounded by ``_FOURSTATE_CYCLES`` where that is
 set.
 
+A test ends a hang at its cycle watchdog (``_CYCLES``), which is set to
+about twice the cycles that its longest seed needs, so a stuck run stops
+within about twice the test's own run time on any machine. ``RUN_TIMEOUT``
+(30 minutes of wall clock) is a backstop only, and a run that reaches it
+fails. A test that grows past its limit fails at the watchdog, and its limit
+is then raised to about twice the new need.
+
+CI must finish within 100 minutes on two cores, and is held to about 75 so
+that new tests find room, which is about 150 CPU minutes over all steps as
+``.ci/run`` prints them. The run of ``.ci/run`` from a clean clone of bbc90d5
+on two cores (``taskset -c 0,1``, empty HOME, a cold compiler cache, with the
+rest of the machine under a load of 30 to 50) took 85 minutes and 153 CPU
+minutes over its steps, every step passing. The test step took 62 minutes and
+114 CPU minutes. Of these, the Verilator models with coverage take 48 (fj_top
+alone 17, the two coder models 10), the test C++ 6, the four-state builds 5,
+and the runs 54 (the fj_top cases 12 in both simulators, the three seeds of
+each of ``rate_unit``, ``t2_unit``, ``dwt_unit`` and ``coder_unit`` about 5
+each, ``frontend_throughput`` 3). The mutants took 17 minutes and 32 CPU
+minutes, formal 3.6 and lint 1.5. CI is therefore past its 75-minute aim, so a
+new CI test must bring its own room. It may add at most one CPU minute of runs
+with coverage over all its seeds and must run on an existing build, and any
+larger test or new model build goes in only where an equal cost leaves CI (a
+shorter case, fewer seeds of a covered test, ``-O0`` for a model whose runs
+are short) or runs under ``make test-full``.
+
 Coverage
 --------
 
@@ -468,13 +493,89 @@ The mutants reuse the build of ``make test``. Each mutant builds its model in
 its own copy through the compiler cache of ``make test``, so only the files
 its fault changed are compiled again (a coder mutant takes about 75 CPU
 seconds instead of 460), and links the test C++ compiled for the unchanged
-design. The unchanged design's short cases run on the models of ``make
-test``, and a seed that ``make test`` ran after its model was last built is
-not run again. A mutant runs its test's short case first, then each seed in
-turn, and stops at the first case that kills it. Every case must pass on the
-unchanged design first. The mutants run in parallel, and a run that takes
-more than five times as long as on the unchanged design counts as a
-time-out, not a kill. A row's text is looked for near its drawn line, and
-where it occurs more than once the nearest occurrence is mutated. A row whose
-line a later change removed is taken out of the table (M008, M021), as is a
-row that did not build (M028).
+design. A mutant runs its test's short case first, then each seed in turn,
+and stops at the first case that kills it. The short case of a test
+``<unit>_unit`` is the registered test ``<unit>_short``, which runs
+``+short=1`` in Verilator under ``make test`` with its own cycle limit
+(``csr_unit`` has no short case). Every case must pass on the unchanged
+design first, and ``make mutants`` takes that verdict from ``make test``
+where the case ran after its test binary was last linked, so in CI no case
+of the unchanged design runs twice. A mutant's runs take ``+stop_on_error=1``,
+which ends a run at its first error as the watchdog does.
+
+A mutant that hangs or runs on is killed by its test's cycle watchdog. The
+cycle limit of every catching test is about twice what its longest seed needs
+on the unchanged design, and that of every short case about twice what the
+short case needs, so a hung mutant ends within about twice the test's own run
+time on any machine. The needs below are those of bbc90d5 in ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 20 20
+
+   * - Test
+     - Longest seed
+     - Limit
+     - Short case
+     - Limit
+   * - ``csr_unit``
+     - 150,174
+     - 300,000
+     - none
+     -
+   * - ``mem_unit``
+     - 165,318
+     - 350,000
+     - 3,523
+     - 8,000
+   * - ``sched_unit``
+     - 687,600
+     - 1,400,000
+     - 1,185
+     - 2,500
+   * - ``cbuild_unit``
+     - 483,421
+     - 1,000,000
+     - 6,084
+     - 12,000
+   * - ``dwt_unit``
+     - 835,288
+     - 1,700,000
+     - 6,746
+     - 14,000
+   * - ``ingest_unit``
+     - 504,978
+     - 1,000,000
+     - 5,090
+     - 10,000
+   * - ``rdest_unit``
+     - 143,366
+     - 300,000
+     - 2,270
+     - 5,000
+   * - ``coder_unit``
+     - 174,906
+     - 350,000
+     - 5,671
+     - 12,000
+   * - ``rate_unit``
+     - 1,892,589
+     - 4,000,000
+     - 5,451
+     - 20,000
+   * - ``t2_unit``
+     - 1,414,150
+     - 3,000,000
+     - 2,399
+     - 5,000
+   * - ``out_unit``
+     - 133,799
+     - 300,000
+     - 998
+     - 2,000 A wall-clock limit of 20 times the unchanged run (at
+least ten minutes) stays as a far backstop. A run that reaches it counts as a
+time-out, never as a kill, and fails the step. The mutants run in parallel. A
+row's text is looked for near its drawn line, and where it occurs more than
+once the nearest occurrence is mutated. A row whose line a later change
+removed is taken out of the table (M008, M021), as is a row that did not
+build (M028).
