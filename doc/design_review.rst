@@ -185,8 +185,10 @@ the review of the changes for the complete block.
        it. A slot is freed by the last fetch report of its block's last job.
      - ``make formal`` (``fj_sched_dispatch``, task ``ownership``):
        no slot or tag lost or duplicated and every slot freed exactly once per
-       block, bounded at a depth of 12 cycles at the small size. The checker ``fj_sched_dispatch_chk`` states the same as
-       concurrent assertions in every simulation. ``sched_unit``: slots
+       block, bounded at a depth of 16 cycles at the small size, which is
+       shorter than the case of three blocks through one slot. The checker
+       ``fj_sched_dispatch_chk`` states the same as concurrent assertions in
+       every simulation. ``sched_unit``: slots
        granted again before their block's last done, jobs of one block on
        two coders, jobs sent behind a job without bytes, poison, coder
        errors and a reset in mid-traffic with tags in use. ``coder_unit``:

@@ -400,7 +400,7 @@ which every simulation runs.
      - Method and depth
      - Property
    * - ``fj_sched_dispatch`` ownership
-     - bounded, depth 12
+     - bounded, depth 16
      - Every slot has exactly one owner (free pool, filling, ready queue or
        one coder before its last fetch), no slot or block tag is lost or
        duplicated, every slot is freed exactly once per block, and every

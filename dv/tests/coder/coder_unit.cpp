@@ -403,7 +403,7 @@ class Bench : public fj::Agent {
         }
         interrupted_jobs_++;
       }
-      fetch_reads_[c] = 0;
+      fetch_reads_[c].clear();
       in_flight_[c].clear();
       monitor_jobs_[c].clear();
       slot_pipe_[c].clear();
@@ -584,11 +584,17 @@ class Bench : public fj::Agent {
       const bool last = get_bits(top_.fetched_last, c, 1);
       sim_.check(slot == job.slot && tag == job.tag && last == static_cast<bool>(job.last_job),
                  "coder %d: last fetch of %s reports slot %u tag %u last %d", c, where.c_str(), slot, tag, last);
-      sim_.check(fetch_reads_[c] == reads_of(job), "coder %d: last fetch of %s after %d slot reads, expected %d", c,
-                 where.c_str(), fetch_reads_[c], reads_of(job));
-      sim_.check(fetch_reads_[c] == 0 || tick.cycle > last_read_cycle_[c] + kSlotLatency,
-                 "coder %d: last fetch of %s reported before its last read was answered", c, where.c_str());
-      fetch_reads_[c] = 0;
+      // the next job's reads may start before this report
+      const size_t reads = static_cast<size_t>(reads_of(job));
+      auto& issued = fetch_reads_[c];
+      if (sim_.check(issued.size() >= reads, "coder %d: last fetch of %s after %zu slot reads, expected %zu", c,
+                     where.c_str(), issued.size(), reads)) {
+        sim_.check(reads == 0 || tick.cycle > issued[reads - 1] + kSlotLatency,
+                   "coder %d: last fetch of %s reported before its last read was answered", c, where.c_str());
+        issued.erase(issued.begin(), issued.begin() + static_cast<long>(reads));
+      } else {
+        issued.clear();
+      }
       block.results[held->second].fetched = true;
       if (static_cast<size_t>(held->second) + 1 == block.next_job) block.job_in_flight = false;
       if (!job.last_job) continue;
@@ -630,8 +636,7 @@ class Bench : public fj::Agent {
       const uint64_t word = slot < kSlots ? slots_[slot][addr] : 0;
       slot_pipe_[c].push_back({tick.cycle + kSlotLatency, word});
       slot_reads_[c]++;
-      fetch_reads_[c]++;
-      last_read_cycle_[c] = tick.cycle;
+      fetch_reads_[c].push_back(tick.cycle);
     }
   }
 
@@ -877,8 +882,7 @@ class Bench : public fj::Agent {
   std::array<bool, kSlots> slot_retired_{};
   std::deque<std::pair<uint64_t, uint64_t>> slot_pipe_[kCoders];
   uint64_t slot_reads_[kCoders] = {};
-  int fetch_reads_[kCoders] = {};
-  uint64_t last_read_cycle_[kCoders] = {};
+  std::deque<uint64_t> fetch_reads_[kCoders];
   uint64_t fetch_reports_ = 0;
   uint64_t fetch_released_ = 0;
   int interrupted_fetched_ = 0;

@@ -1,5 +1,5 @@
 # Slot ownership, block tags and the dispatch lag bound of the scheduler at
-# the small size. The ownership task checks to a depth of 12 cycles that no
+# the small size. The ownership task checks to a depth of 16 cycles that no
 # slot or tag is lost or duplicated and that every slot is freed exactly once
 # per block. The lag task is proved by k-induction with one-unit jobs, and
 # takes the candidates, the coders' state and the channels' backlog as free
@@ -11,7 +11,7 @@ lag
 
 [options]
 ownership: mode bmc
-ownership: depth 12
+ownership: depth 16
 lag: mode prove
 lag: depth 8
 # Each task takes a few CPU minutes, which a loaded machine stretches well
@@ -19,7 +19,8 @@ lag: depth 8
 timeout 1800
 
 [engines]
-smtbmc yices
+ownership: abc bmc3
+lag: smtbmc yices
 
 [script]
 ownership: !sed -f fj_sched_small.sed -f fj_sched_narrow.sed fj_pkg.sv > fj_pkg_small.sv
