@@ -1,11 +1,12 @@
 # Block coders, fj_t1 and fj_mq together, against the block coder model
 #
-# The mon_* outputs copy the symbol lanes between the two units. Their last flags are
-# qualified by per-lane valid vectors, so the four-state runs do not check them.
+# The mon_* outputs copy the symbol lanes between the two units. Their last flags, and the
+# fields of the last fetch reports, are qualified by per-lane valid vectors, so the
+# four-state runs do not check them.
 # Every coder test takes +short=1, which runs the short case instead: one small job, a
 # reset in the middle of the next job, that job again in the first cycle after the
 # reset, and one more small job. The four-state simulators run the short case only.
-CODER_X_ALLOW := +x_allow=mon_sym_last,mon_stat_last
+CODER_X_ALLOW := +x_allow=mon_sym_last,mon_stat_last,fetched_slot,fetched_tag,fetched_last
 CODER_CPP := dv/tests/coder/coder_unit.cpp dv/model/fj_model_t1.cpp dv/model/fj_model_mq.cpp \
   dv/model/fj_model_t1dec.cpp
 
