@@ -30,6 +30,7 @@ bind fj_t2_frame fj_t2_order_chk u_order_chk (
     .request_valid(request_valid),
     .request_ready(request_ready),
     .request      (request),
+    .stream       (u_order.pick_q.index),
     .finished     (order_finished),
     .grid_valid   (grid_valid),
     .grid_ready   (grid_ready),

@@ -2,18 +2,21 @@
 module fj_t2_order_chk
   import fj_pkg::*;
   import fj_t2_pkg::*;
-(
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    setup_done,
-    input logic              [7:0] part_count,
-    input logic                    request_valid,
-    input logic                    request_ready,
-    input precinct_request_t       request,
-    input logic                    finished,
-    input logic                    grid_valid,
-    input logic                    grid_ready,
-    input precinct_grid_t          grid
+#(
+    localparam int unsigned StreamW = $clog2(NumComponents * (MaxLevels + 1))
+) (
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            setup_done,
+    input logic              [        7:0] part_count,
+    input logic                            request_valid,
+    input logic                            request_ready,
+    input precinct_request_t               request,
+    input logic              [StreamW-1:0] stream,
+    input logic                            finished,
+    input logic                            grid_valid,
+    input logic                            grid_ready,
+    input precinct_grid_t                  grid
 );
 
   logic counted_q;
@@ -40,6 +43,18 @@ module fj_t2_order_chk
 
   assert property (@(posedge clk) disable iff (!rst_n) finished |-> !request_valid)
   else $error("fj_t2_order: request after the tile's last packet");
+
+  // The resolution and component carried with a stream name its grid entry
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   request_valid |-> int'(stream) ==
+                   int'(request.resolution) * NumComponents + int'(request.component))
+  else
+    $error(
+        "fj_t2_order: stream %0d sent as resolution %0d, component %0d",
+        stream,
+        request.resolution,
+        request.component
+    );
 
   // Every tile has one to six tile-parts (layers, resolutions or components)
   assert property (@(posedge clk) disable iff (!rst_n)
