@@ -1,5 +1,6 @@
 rtl/pkg/fj_pkg.sv
 rtl/pkg/fj_regs_pkg.sv
+rtl/pkg/fj_frame_pkg.sv
 rtl/pkg/fj_weight_pkg.sv
 rtl/pkg/fj_stream_if.sv
 rtl/pkg/fj_pulse_if.sv

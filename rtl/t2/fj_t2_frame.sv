@@ -7,6 +7,7 @@
 module fj_t2_frame
   import fj_pkg::*;
   import fj_regs_pkg::*;
+  import fj_frame_pkg::*;
   import fj_t2_pkg::*;
 (
     input  logic                               clk,
@@ -37,7 +38,6 @@ module fj_t2_frame
     output frame_ref_t                         frame
 );
 
-  localparam int unsigned NumReadWords = 7;
   localparam int unsigned GridW = CoordW + 1;
 
   typedef enum logic [3:0] {
@@ -55,72 +55,62 @@ module fj_t2_frame
     F_WAIT       = 4'd11
   } frame_state_e;
 
-  frame_state_e                               state_q;
+  frame_state_e                          state_q;
   // The tile count follows from the geometry
   // verilator lint_off UNUSEDSIGNAL
-  frame_decision_t                            decided_q;
+  frame_decision_t                       decided_q;
   // verilator lint_on UNUSEDSIGNAL
-  logic              [              2:0]      issue_q;
-  logic              [              2:0]      receive_q;
-  logic              [             31:0]      format_word_q;
-  logic              [       CoordW-1:0]      frame_width_q;
-  logic              [       CoordW-1:0]      frame_height_q;
-  logic              [   TileWidthW-1:0]      tile_width_q;
-  logic              [  TileHeightW-1:0]      tile_height_q;
-  logic              [             11:0]      image_x_q;
-  logic              [             11:0]      image_y_q;
-  logic              [             11:0]      tile_x_q;
-  logic              [             11:0]      tile_y_q;
-  format_e                                    format;
-  logic              [       LevelW-1:0]      levels;
-  logic                                       block_32;
-  logic              [       LayerW-1:0]      last_layer;
-  logic              [              2:0]      order;
+  logic              [              2:0] issue_q;
+  logic              [              2:0] receive_q;
+  // Depth, colour transform and filter are not used here
+  // verilator lint_off UNUSEDSIGNAL
+  frame_geometry_t                       geometry_q;
+  // verilator lint_on UNUSEDSIGNAL
 
   // Tile walk
-  logic              [        GridW-1:0]      image_x1;
-  logic              [        GridW-1:0]      image_y1;
-  logic              [        GridW-1:0]      column_q;
-  logic              [        GridW-1:0]      row_q;
-  logic              [        GridW-1:0]      column_end;
-  logic              [        GridW-1:0]      row_end;
-  logic              [       CoordW-1:0]      tx0_q;
-  logic              [       CoordW-1:0]      ty0_q;
-  logic              [       CoordW-1:0]      tx1_q;
-  logic              [       CoordW-1:0]      ty1_q;
-  logic                                       column_last_q;
-  logic                                       row_last_q;
-  logic              [   TileIndexW-1:0]      tile_index_q;
-  addr_t                                      tile_base_q;
-  logic                                       keep_select_q;
-  logic              [              1:0]      keep_busy_q;
-  addr_t                                      tile_area_q;
-  logic              [      MaxLevels:0][7:0] precincts_q;
-  logic                                       tile_parts;
+  logic              [        GridW-1:0] image_x0;
+  logic              [        GridW-1:0] image_y0;
+  logic              [        GridW-1:0] image_x1;
+  logic              [        GridW-1:0] image_y1;
+  logic              [        GridW-1:0] column_q;
+  logic              [        GridW-1:0] row_q;
+  logic              [        GridW-1:0] column_end;
+  logic              [        GridW-1:0] row_end;
+  logic              [       CoordW-1:0] tx0_q;
+  logic              [       CoordW-1:0] ty0_q;
+  logic              [       CoordW-1:0] tx1_q;
+  logic              [       CoordW-1:0] ty1_q;
+  logic                                  column_last_q;
+  logic                                  row_last_q;
+  logic              [   TileIndexW-1:0] tile_index_q;
+  addr_t                                 tile_base_q;
+  logic                                  keep_select_q;
+  logic              [              1:0] keep_busy_q;
+  addr_t                                 tile_area_q;
 
   // Tile geometry and packet order
-  logic                                       geometry_start;
-  logic                                       geometry_done;
-  logic                                       geometry_done_q;
-  logic                                       order_done_q;
-  block_t            [NumSubbandIds-1:0]      firsts;
-  logic              [     TileBlockW:0]      tile_blocks;
-  logic              [     TileBlockW:0]      tile_blocks_q;
-  logic                                       order_setup_done;
-  logic              [              7:0]      part_count;
-  component_box_t    [NumComponents-1:0]      boxes;
-  logic                                       order_run;
-  logic                                       request_valid;
-  logic                                       request_ready;
-  precinct_request_t                          request;
-  logic                                       order_finished;
-  logic                                       grid_valid;
-  logic                                       grid_ready;
-  precinct_grid_t                             grid;
-  logic                                       cell_busy;
-  logic                                       part_sent_q;
-  logic                                       packets_done;
-  logic                                       item_fire;
+  logic                                  geometry_start;
+  logic                                  geometry_done;
+  logic                                  geometry_done_q;
+  logic                                  order_done_q;
+  block_t            [NumSubbandIds-1:0] firsts;
+  logic              [     TileBlockW:0] tile_blocks;
+  logic              [     TileBlockW:0] tile_blocks_q;
+  logic                                  order_setup_done;
+  logic              [              7:0] part_count;
+  component_box_t    [NumComponents-1:0] boxes;
+  logic                                  order_run;
+  logic                                  request_valid;
+  logic                                  request_ready;
+  precinct_request_t                     request;
+  logic                                  order_finished;
+  logic                                  grid_valid;
+  logic                                  grid_ready;
+  precinct_grid_t                        grid;
+  logic                                  cell_busy;
+  logic                                  part_sent_q;
+  logic                                  packets_done;
+  logic                                  item_fire;
 
   assign item_fire = item_valid && item_ready;
 
@@ -144,7 +134,7 @@ module fj_t2_frame
           if (ctx_req_valid && ctx_req_ready) issue_q <= issue_q + 1'b1;
           if (ctx_rsp_valid) begin
             receive_q <= receive_q + 1'b1;
-            if (receive_q == 3'(NumReadWords - 1)) state_q <= F_GRID;
+            if (receive_q == 3'(GeometryWords - 1)) state_q <= F_GRID;
           end
         end
         F_GRID: state_q <= F_TILE;
@@ -172,63 +162,37 @@ module fj_t2_frame
     if (decided_valid && decided_ready) decided_q <= decided;
   end
 
-  // Frame-context words 0 to 4
-  assign ctx_req_valid = rst_n && state_q == F_READ && issue_q < 3'(NumReadWords);
+  // Frame geometry
+  assign ctx_req_valid = rst_n && state_q == F_READ && issue_q < 3'(GeometryWords);
   assign ctx_req_channel = decided_q.channel;
   assign ctx_req_context = decided_q.context_id;
-  assign ctx_req_word = issue_q < 3'd5 ? ContextWordW'(issue_q) :
-      (issue_q == 3'd5 ? ContextWordW'(FcPrecinct0) : ContextWordW'(FcPrecinct1));
+  assign ctx_req_word = FcFormat + ContextWordW'(issue_q);
 
   always_ff @(posedge clk) begin
     if (state_q == F_READ && ctx_rsp_valid) begin
-      case (receive_q)
-        3'd0: format_word_q <= ctx_rsp_data;
-        3'd1: begin
-          frame_width_q  <= ctx_rsp_data[RegCfgFrameSizeWidthLsb+:CoordW];
-          frame_height_q <= ctx_rsp_data[RegCfgFrameSizeHeightLsb+:CoordW];
-        end
-        3'd2: begin
-          tile_width_q  <= ctx_rsp_data[RegCfgTileSizeWidthLsb+:TileWidthW];
-          tile_height_q <= ctx_rsp_data[RegCfgTileSizeHeightLsb+:TileHeightW];
-        end
-        3'd3: begin
-          image_x_q <= ctx_rsp_data[RegCfgImageOffsetXLsb+:12];
-          image_y_q <= ctx_rsp_data[RegCfgImageOffsetYLsb+:12];
-        end
-        3'd5: precincts_q[3:0] <= ctx_rsp_data;
-        3'd6: precincts_q[MaxLevels:4] <= ctx_rsp_data[15:0];
-        default: begin
-          tile_x_q <= ctx_rsp_data[RegCfgTileOffsetXLsb+:12];
-          tile_y_q <= ctx_rsp_data[RegCfgTileOffsetYLsb+:12];
-        end
-      endcase
+      geometry_q <= geometry_load(geometry_q, FcFormat + ContextWordW'(receive_q), ctx_rsp_data);
     end
   end
 
-  assign format = format_e'(format_word_q[RegCfgFormatFormatLsb+:RegCfgFormatFormatWidth]);
-  assign levels = format_word_q[RegCfgFormatLevelsLsb+:RegCfgFormatLevelsWidth];
-  assign block_32 = format_word_q[RegCfgFormatBlock32Lsb];
-  assign last_layer = format_word_q[RegCfgFormatLayersM1Lsb+:RegCfgFormatLayersM1Width];
-  assign order = format_word_q[RegCfgFormatOrderLsb+:RegCfgFormatOrderWidth];
-  assign tile_parts = format_word_q[RegCfgFormatTilePartsLsb];
-
   // Tile grid, raster order
-  assign image_x1 = GridW'(image_x_q) + GridW'(frame_width_q);
-  assign image_y1 = GridW'(image_y_q) + GridW'(frame_height_q);
-  assign column_end = column_q + GridW'(tile_width_q);
-  assign row_end = row_q + GridW'(tile_height_q);
+  assign image_x0 = GridW'(geometry_q.image_x);
+  assign image_y0 = GridW'(geometry_q.image_y);
+  assign image_x1 = image_x0 + GridW'(geometry_q.frame_width);
+  assign image_y1 = image_y0 + GridW'(geometry_q.frame_height);
+  assign column_end = column_q + GridW'(geometry_q.tile_width);
+  assign row_end = row_q + GridW'(geometry_q.tile_height);
 
   always_ff @(posedge clk) begin
     if (state_q == F_GRID) begin
-      column_q     <= GridW'(tile_x_q);
-      row_q        <= GridW'(tile_y_q);
+      column_q     <= GridW'(geometry_q.tile_x);
+      row_q        <= GridW'(geometry_q.tile_y);
       tile_index_q <= '0;
       tile_base_q  <= decided_q.coded_base;
     end else if (state_q == F_TILE_END && item_fire) begin
       tile_index_q <= tile_index_q + 1'b1;
       tile_base_q  <= tile_base_q + tile_area_q;
       if (column_last_q) begin
-        column_q <= GridW'(tile_x_q);
+        column_q <= GridW'(geometry_q.tile_x);
         row_q    <= row_end;
       end else begin
         column_q <= column_end;
@@ -238,8 +202,8 @@ module fj_t2_frame
 
   always_ff @(posedge clk) begin
     if (state_q == F_TILE) begin
-      tx0_q         <= CoordW'(column_q > GridW'(image_x_q) ? column_q : GridW'(image_x_q));
-      ty0_q         <= CoordW'(row_q > GridW'(image_y_q) ? row_q : GridW'(image_y_q));
+      tx0_q         <= CoordW'(column_q > image_x0 ? column_q : image_x0);
+      ty0_q         <= CoordW'(row_q > image_y0 ? row_q : image_y0);
       tx1_q         <= CoordW'(column_end >= image_x1 ? image_x1 : column_end);
       ty1_q         <= CoordW'(row_end >= image_y1 ? image_y1 : row_end);
       column_last_q <= column_end >= image_x1;
@@ -270,7 +234,7 @@ module fj_t2_frame
   // The block count is copied first, so the area's adders do not hang on the geometry's count.
   always_ff @(posedge clk) begin
     if (state_q == F_GEOMETRY) tile_blocks_q <= tile_blocks;
-    if (state_q == F_KEEP) tile_area_q <= tile_bytes(tile_blocks_q, block_32);
+    if (state_q == F_KEEP) tile_area_q <= tile_bytes(tile_blocks_q, geometry_q.block_32);
   end
 
   assign geometry_start = state_q == F_TILE;
@@ -293,10 +257,10 @@ module fj_t2_frame
       .y0       (ty0_q),
       .x1       (tx1_q),
       .y1       (ty1_q),
-      .format   (format),
-      .levels   (levels),
-      .block_32 (block_32),
-      .precincts(precincts_q),
+      .format   (geometry_q.format),
+      .levels   (geometry_q.levels),
+      .block_32 (geometry_q.block_32),
+      .precincts(geometry_q.precincts),
       .done     (geometry_done),
       .firsts   (firsts),
       .blocks   (tile_blocks)
@@ -313,12 +277,12 @@ module fj_t2_frame
       .y0           (ty0_q),
       .x1           (tx1_q),
       .y1           (ty1_q),
-      .format       (format),
-      .levels       (levels),
-      .last_layer   (last_layer),
-      .order        (order),
-      .tile_parts   (tile_parts),
-      .precincts    (precincts_q),
+      .format       (geometry_q.format),
+      .levels       (geometry_q.levels),
+      .last_layer   (geometry_q.last_layer),
+      .order        (geometry_q.order),
+      .tile_parts   (geometry_q.tile_parts),
+      .precincts    (geometry_q.precincts),
       .setup_done   (order_setup_done),
       .part_count   (part_count),
       .boxes        (boxes),
@@ -332,9 +296,9 @@ module fj_t2_frame
   fj_t2_cell u_cell (
       .clk          (clk),
       .rst_n        (rst_n),
-      .levels       (levels),
-      .block_32     (block_32),
-      .precincts    (precincts_q),
+      .levels       (geometry_q.levels),
+      .block_32     (geometry_q.block_32),
+      .precincts    (geometry_q.precincts),
       .boxes        (boxes),
       .firsts       (firsts),
       .request_valid(request_valid),
@@ -371,7 +335,7 @@ module fj_t2_frame
     item.coder_overflow = decided_q.coder_overflow;
     item.clip = decided_q.clip;
     item.layer = grid.layer;
-    item.last_layer = last_layer;
+    item.last_layer = geometry_q.last_layer;
     item.keep_buffer = keep_select_q;
     item.tile_base = tile_base_q;
     item.band_count = grid.band_count;
