@@ -33,8 +33,6 @@ module fj_cbuild_spill_issue
   localparam int unsigned RecordDepth = 32;
   localparam int unsigned TileDepth = 2;
   localparam int unsigned CreditW = 5;
-  // The stage holds at most 16 beats
-  localparam int unsigned StagedW = 5;
 
   logic                         enable_q;
   logic                         aw_valid;
@@ -46,7 +44,7 @@ module fj_cbuild_spill_issue
   logic                         w_last;
   logic        [BeatIndexW-1:0] w_beat_q;
   logic        [   CreditW-1:0] w_credit_q;
-  logic        [   StagedW-1:0] staged_q;
+  logic        [SendCountW-1:0] staged_q;
   logic                         staged_group;
   logic                         b_fire;
   tile_ref_t                    tile_head;
@@ -82,13 +80,13 @@ module fj_cbuild_spill_issue
   /* verilator lint_on PINCONNECTEMPTY */
 
   // Beats staged for bursts whose address has not been taken
-  assign staged_group = staged_q >= StagedW'(GroupBeats);
+  assign staged_group = staged_q >= SendCountW'(GroupBeats);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       staged_q <= '0;
     end else begin
-      staged_q <= staged_q + StagedW'(beat_staged) - (aw_fire ? StagedW'(GroupBeats) : '0);
+      staged_q <= staged_q + SendCountW'(beat_staged) - (aw_fire ? SendCountW'(GroupBeats) : '0);
     end
   end
 

@@ -34,6 +34,12 @@ package fj_cbuild_spill_pkg;
   localparam int unsigned FillW = 7;
   localparam int unsigned BeatRamDepth = StageColumns * StagedBeats;
 
+  // Beats queued for fj_mem. A burst's address waits until its nine beats are
+  // queued, so the queue holds three groups: one sending, one waiting for its
+  // address to reach DRAM and one filling.
+  localparam int unsigned SendBeats = 3 * GroupBeats;
+  localparam int unsigned SendCountW = $clog2(SendBeats + 1);
+
   // Region sizes in bytes, as shift pairs: 9216 = 8192 + 1024, 2304 = 2048 + 256
   localparam int unsigned Region64HighShift = 13;
   localparam int unsigned Region64LowShift = 10;

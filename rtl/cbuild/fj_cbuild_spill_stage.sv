@@ -24,8 +24,8 @@ module fj_cbuild_spill_stage
 );
 
   localparam int unsigned QueueDepth = 4;
-  localparam int unsigned OutDepth = 16;
-  localparam int unsigned OutCountW = $clog2(OutDepth + 1);
+  localparam int unsigned OutDepth = SendBeats;
+  localparam int unsigned OutCountW = SendCountW;
 
   typedef enum logic [1:0] {
     SOURCE_RAM  = 2'd0,
