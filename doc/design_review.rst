@@ -6,9 +6,9 @@ started, and reviewed again later by reading the plan and the requirements.
 Each row below is a case that broke the plan, the fix that the architecture
 and the interface specification now carry, and the test or run that covers it.
 A test that has not landed yet is marked so. The cases of the second review
-are numbered R1 to R6, those of the code review of the landed block path
-C1 to C6, and the faults that the irreversible path's model and the top-level
-tests found in the specification and the RTL D1 to D14.
+are numbered R1 to R6, those of the code reviews of the RTL C1 to C7, and the
+faults that the irreversible path's model and the top-level tests found in the
+specification and the RTL D1 to D14.
 
 .. list-table::
    :header-rows: 1
@@ -298,6 +298,20 @@ tests found in the specification and the RTL D1 to D14.
      - low
      - Each array is sized to its index range or the index is clamped.
      - ``make elab`` gives no such warning.
+   * - C7
+     - The coefficient spill issued a burst's address when the first of its
+       nine beats left staging, and staging yields to RAM writes. fj_mem
+       serves W data in address order, so a spill burst whose beats lag
+       holds the W channel and stalls the coders' and fj_out's writes.
+     - medium
+     - A write client issues an address only once it holds the whole burst,
+       and then offers a beat in every cycle. The spill counts its staged
+       beats and queues up to three groups. fj_mem's checker asserts the
+       rule at every write port, that its W stage never waits on a client,
+       and that ``wvalid`` stays high while accepted bursts owe beats.
+     - ``mem_unit`` (write 1.000 beats per cycle), ``cbuild_unit``,
+       ``frontend_chain``, ``out_unit`` and the top-level tests with the
+       assertions; ``coder_unit`` with the same rule in the coders' checker.
    * - D1
      - Pass selection stopped at the first plane below the threshold. A plane
        with ``d[p]`` below 1, or one low plane in the middle of a block, ended
