@@ -137,8 +137,6 @@ module fj_t2_order
   logic           [      KeyW-1:0]             best_key_q;
   stream_t                                     pick_q;
   logic                                        scan_over;
-  logic           [   StreamW-1:0]             picked;
-  logic           [   StreamW-1:0]             scanned;
 
   // Requests
   logic           [ComponentW-1:0]             pick_component_q;
@@ -383,15 +381,12 @@ module fj_t2_order
   // -------------------------------------------------------------------------
   // Streams: every phase starts each pair at its first precinct
 
-  assign picked = stream_index(pick_q.index);
-  assign scanned = stream_index(lowest_remaining.index);
-
-  assign stream_end = kx_q[picked] == wide_q[picked] - 1'b1;
-  assign row_end = ky_q[picked] == high_q[picked] - 1'b1;
+  assign stream_end = kx_q[stream_index(pick_q.index)] == wide_q[stream_index(pick_q.index)] - 1'b1;
+  assign row_end = ky_q[stream_index(pick_q.index)] == high_q[stream_index(pick_q.index)] - 1'b1;
 
   always_comb begin
     live_next = live_q;
-    if (stream_end && row_end) live_next[picked] = 1'b0;
+    if (stream_end && row_end) live_next[stream_index(pick_q.index)] = 1'b0;
   end
 
   always_ff @(posedge clk) begin
@@ -402,10 +397,10 @@ module fj_t2_order
     end else if (state_q == S_ADVANCE) begin
       live_q <= live_next;
       if (!stream_end) begin
-        kx_q[picked] <= kx_q[picked] + 1'b1;
+        kx_q[stream_index(pick_q.index)] <= kx_q[stream_index(pick_q.index)] + 1'b1;
       end else begin
-        kx_q[picked] <= '0;
-        ky_q[picked] <= ky_q[picked] + 1'b1;
+        kx_q[stream_index(pick_q.index)] <= '0;
+        ky_q[stream_index(pick_q.index)] <= ky_q[stream_index(pick_q.index)] + 1'b1;
       end
     end
   end
@@ -457,8 +452,20 @@ module fj_t2_order
 
   always_ff @(posedge clk) begin
     stream_a_q <= lowest_remaining;
-    raw_x_q <= (RawW'(grid_x0_q[scanned]) + RawW'(kx_q[scanned])) << shift_x_q[scanned];
-    raw_y_q <= (RawW'(grid_y0_q[scanned]) + RawW'(ky_q[scanned])) << shift_y_q[scanned];
+    raw_x_q <= (RawW'(grid_x0_q[stream_index(
+        lowest_remaining.index
+    )]) + RawW'(kx_q[stream_index(
+        lowest_remaining.index
+    )])) << shift_x_q[stream_index(
+        lowest_remaining.index
+    )];
+    raw_y_q <= (RawW'(grid_y0_q[stream_index(
+        lowest_remaining.index
+    )]) + RawW'(ky_q[stream_index(
+        lowest_remaining.index
+    )])) << shift_y_q[stream_index(
+        lowest_remaining.index
+    )];
   end
 
   always_ff @(posedge clk) begin
@@ -497,8 +504,8 @@ module fj_t2_order
     if (state_q == S_LOAD) begin
       pick_component_q  <= pick_q.component;
       pick_resolution_q <= pick_q.resolution;
-      pick_x_q          <= grid_x0_q[picked] + kx_q[picked];
-      pick_y_q          <= grid_y0_q[picked] + ky_q[picked];
+      pick_x_q          <= grid_x0_q[stream_index(pick_q.index)] + kx_q[stream_index(pick_q.index)];
+      pick_y_q          <= grid_y0_q[stream_index(pick_q.index)] + ky_q[stream_index(pick_q.index)];
     end
   end
 
