@@ -440,11 +440,224 @@ not complete yet.
      - ``make synth``
      - A sign-off step, run on the full-size design outside the checks of
        each change.
+   * - Layout of each unit, with its report check and equivalence proof
+     - ``make pnr``
+     - Minutes to an hour a unit, on a flow and kit outside the test set-up.
+   * - Gate-level runs of the whole block's netlist
+     - ``make pnr-gate``
+     - The netlist takes ``make synth`` first, and the four-state simulator
+       runs 2.5 million cells at a few cycles per second.
    * - The long whole-block runs (tests registered with ``_OUTSIDE_CI``)
      - ``make test-full``
      - Verilator runs fj_top at about 600 cycles per CPU second, so the full
        frame set, the corner cases and the trimming sweep take hours. CI runs
        ``top_short`` and the reduced top-level cases.
+
+Layout and gate level
+---------------------
+
+``make pnr`` takes the block to a routed layout on ASAP7 one unit at a time,
+because the whole block (2,468,323 cells after ``make synth``) is far beyond
+what one run of the layout flow can take. The units are fj_csr, fj_mem,
+fj_sched, fj_ingest, fj_dwt, fj_cbuild, fj_rdest, fj_rate, fj_t2 and fj_out,
+and one coder of each of fj_t1 and fj_mq (``fj_t1_coder`` and
+``fj_mq_coder``), which stand for their six copies. ``pnr/flat_top.py``
+writes a top with flat ports around each unit into the build folder: an
+interface port becomes one port per signal (``ctx_rd_req_valid`` for
+``ctx_rd.req_valid``), and an array of interfaces a packed array. The top is
+synthesized under ``pnr/fj_unit.sdc``, then placed and routed by the stock
+OpenROAD flow scripts with ``pnr/config.mk``. The RAM wrapper maps the larger
+arrays to the platform's fakeram macros, which the flow takes as
+``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS`` with a halo of 2 um, and timing is
+signed off at the slow (WC) and fast (BC) corners. ``PNR_UNITS`` runs a
+subset, and each unit leaves its files in ``build/pnr/<unit>``.
+
+The clock is 1,739 ps (575 MHz) with 50 ps of uncertainty. Every input and
+output port has a maximum delay of 520 ps (30% of the cycle) and a minimum of
+40 ps, on a virtual clock that takes the arrival of the unit's own clock tree
+as its latency, so a port is timed as if the neighbouring unit had a tree like
+this one. The reset net has no buffers until the resizer builds its tree
+during placement, so the reset port stays untimed through synthesis, the
+floorplan and global placement, and ``pnr/time_reset.tcl`` times it from the
+resizer on.
+
+A unit passes when every signal net is routed, the router leaves no
+violation, no path group has negative setup or hold slack at either corner,
+and its routed netlist is proved equal to its RTL. ``pnr/report.tcl`` writes
+the cell count and area, the worst slack of each path group for setup and
+hold at each corner, and the routed and unrouted signal nets at the end of the
+flow. ``pnr/check_reports.py`` reads that report and the router's count of
+violations, and fails on a missing report or section, a line it cannot parse,
+a missing path group, a negative slack, a violation or an unrouted net. The
+proof compares the routed netlist with the unit's RTL, with the macros
+compared at their pins. Only a completed proof passes; an undecided result
+or a run out of its time budget fails. Where the RTL leaves a value
+undefined (a read past the end of a memory), the proof lets the netlist take
+any value there.
+
+.. list-table:: Routed units (``make pnr``)
+   :header-rows: 1
+   :widths: 16 10 10 10 10 10 10 8 8 8
+
+   * - Unit
+     - Cells
+     - Area (um²)
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+     - Router violations
+     - Unrouted nets
+     - Equivalence
+   * - ``fj_out``
+     - 44,363
+     - 5,718
+     - 109.9
+     - 9.9
+     - 351.1
+     - 4.5
+     - 0
+     - 0
+     - Proved
+   * - ``fj_mem``
+     - 30,446
+     - 3,667
+     - 260.8
+     - 13.9
+     - 425.0
+     - 3.8
+     - 0
+     - 0
+     - Proved
+   * - ``fj_t1_coder``
+     - 96,923
+     - 12,176
+     - 64.2
+     - 16.7
+     - 525.3
+     - 0.2
+     - 0
+     - 0
+     - Proved
+
+Cells count every placed instance but fillers and taps, so they include the
+clock tree and the buffers of the layout. Slack is the worst of the register
+and port path groups.
+
+The synthesis step of ``make pnr`` (``make pnr-synth PNR_UNIT=<unit>``) gives
+these sizes and estimated slacks at the slow corner. The area includes the
+macros.
+
+.. list-table:: Unit synthesis for layout (``make pnr-synth``)
+   :header-rows: 1
+   :widths: 25 15 15 20 25
+
+   * - Unit
+     - Cells
+     - Registers
+     - Area (um²)
+     - Estimated slack (ps)
+   * - ``fj_mem``
+     - 20,168
+     - 4,798
+     - 2,775
+     - 113
+   * - ``fj_ingest``
+     - 29,252
+     - 7,034
+     - 7,564
+     - 9
+   * - ``fj_out``
+     - 30,522
+     - 8,139
+     - 4,526
+     - 1
+   * - ``fj_t2``
+     - 63,431
+     - 14,781
+     - 24,872
+     - 27
+   * - ``fj_t1_coder``
+     - 69,909
+     - 16,355
+     - 10,036
+     - 5
+   * - ``fj_rdest``
+     - 89,892
+     - 23,920
+     - 13,910
+     - 6
+   * - ``fj_csr``
+     - 105,095
+     - 26,537
+     - 16,572
+     - 26
+   * - ``fj_mq_coder``
+     - 122,452
+     - 28,979
+     - 24,128
+     - 57
+   * - ``fj_sched``
+     - 151,268
+     - 28,779
+     - 22,325
+     - 38
+   * - ``fj_cbuild``
+     - 203,439
+     - 50,875
+     - 130,528
+     - 15
+   * - ``fj_dwt``
+     - 394,694
+     - 106,155
+     - 121,358
+     - 2
+   * - ``fj_rate``
+     - 493,522
+     - 99,815
+     - 77,154
+     - -22
+
+fj_ingest, with 24 ``fakeregfile_128x64`` macros, does not route. The router
+leaves metal spacing faults on M4 at fixed shapes beside the macros and stops
+when the count no longer falls: at the default utilization of 45% its best
+pass had 825 violations and it ended with 2,430 and unrouted nets, and at 30%
+(``PNR_UTILIZATION_fj_ingest=30``) its best pass had 455 and it ended with
+1,455, after which extraction refused the shorts. Both runs are recorded as
+misses, with no slack figures. fj_rdest and fj_t2 were started but had not
+finished routing when these figures were taken. fj_csr, fj_mq_coder, fj_sched, fj_cbuild, fj_dwt and
+fj_rate were synthesized for layout but not laid out, for lack of machine
+time. fj_dwt and fj_rate, at about 400,000 and 500,000 cells, are also larger
+than a layout run of this flow was seen to take in the time, and would need a
+reduced size (fewer levels or channels), which was not tried.
+
+``make pnr-gate`` runs the netlist of ``make synth`` for the whole block in the
+four-state simulator, with the cell models of the ASAP7 kit (RVT), the
+project's macro models and the cells' timing off. Every register starts at
+X. It runs each test's own C++ through the test's four-state build, and a
+run passes only on the test's PASS line. ``reset_idle`` resets the block for
+8 cycles and then leaves its ports idle for 200 cycles with random AXI
+readies. The harness fails the run on any control output (a valid, ready,
+last or interrupt) that is X or Z once reset has been released, and the test
+then checks that no request or interrupt appeared. ``top_short`` runs its
+short case: a small 5/3 frame byte for byte against the model, a reset with a
+frame in flight, accesses in the first cycle after it, and the frame again.
+
+On the netlist of the whole block (2,468,323 cells), ``reset_idle`` passes:
+every control output is known once reset is released. ``top_short`` fails at
+gate level, while the same case passes in RTL in four states (40,446 cycles).
+The refused first frame at cycle 464 matches, but at cycle 5,621 ``m_axi_awvalid``
+and then ``m_axi_wvalid`` and ``m_axi_wlast`` carry X. Monitors on the netlist's
+valid, count, state and phase registers put the first X on a control register
+at cycle 5,222, in the column FIFO count of the first block coder's fetch
+(fj_t1), when that coder takes its first job. From there it reaches that
+coder's MQ side and the AXI write port. No such register of fj_sched,
+fj_cbuild, fj_mem or fj_mq was X before it. This points at a job or block
+field that is X and that the RTL's ``if`` and ``case`` absorb in simulation
+but the gates carry on. The run was stopped soon after, so the frame was not
+compared. In a one-off run, one MQ engine (``fj_engine_tb``) synthesized alone
+passed ``engine_short`` at gate level from X (``make pnr-gate
+GATE_NETLIST=<its netlist> GATE_TESTS=engine_short``).
 
 Invariants
 ----------
