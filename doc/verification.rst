@@ -548,7 +548,7 @@ any value there.
      - 2.5
      - 0
      - 0
-     - Not finished
+     - Proved
 
 Cells count every placed instance but fillers and taps, so they include the
 clock tree and the buffers of the layout. Slack is the worst of the register
@@ -635,8 +635,7 @@ pass had 825 violations and it ended with 2,430 and unrouted nets, and at 30%
 (``PNR_UTILIZATION_fj_ingest=30``) its best pass had 455 and it ended with
 1,455, after which extraction refused the shorts. Both runs are recorded as
 misses, with no slack figures. fj_t2 was started but had not finished
-routing when these figures were taken, and the proof of fj_rdest had not
-finished. fj_csr, fj_mq_coder, fj_sched, fj_cbuild, fj_dwt and
+routing when these figures were taken. fj_csr, fj_mq_coder, fj_sched, fj_cbuild, fj_dwt and
 fj_rate were synthesized for layout but not laid out, for lack of machine
 time. fj_dwt and fj_rate, at about 400,000 and 500,000 cells, are also larger
 than a layout run of this flow was seen to take in the time, and would need a
