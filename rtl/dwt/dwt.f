@@ -3,6 +3,7 @@ rtl/dwt/fj_dwt_intake.sv
 rtl/dwt/fj_dwt_delay.sv
 rtl/dwt/fj_dwt_lift.sv
 rtl/dwt/fj_dwt_vert97.sv
+rtl/dwt/fj_dwt_vert53.sv
 rtl/dwt/fj_dwt_vert.sv
 rtl/dwt/fj_dwt_horz.sv
 rtl/dwt/fj_dwt_horz97.sv

@@ -213,27 +213,8 @@ module fj_dwt_vert
   /* verilator lint_on UNUSEDSIGNAL */
   op_t                              deep_q             [     DeepStages];
   logic           [    LastStage:0] valid_q;
-  word_t                            v2_odd_q;
-  word_t                            v2_even_q;
-  word_t                            v2_old_q;
-  word_t                            v3_odd_q;
-  word_t                            v3_even_q;
-  word_t                            v3_old_q;
-  word_t                            v3_sum_q;
-  word_t                            v4_even_q;
-  word_t                            v4_old_q;
-  word_t                            v4_new_q;
-  word_t                            v4_sum_q;
-  word_t                            v5_even_q;
-  word_t                            v5_old_q;
-  word_t                            v5_new_q;
-  word_t                            v5_sum_q;
-  word_t                            v5_pair_q;
-  word_t                            v6_even_q;
-  word_t                            v6_old_q;
-  word_t                            v6_new_q;
-  word_t                            v6_sum_q;
-  word_t                            v6_quarter_q;
+  word_t                            high_new53;
+  word_t                            out_word53;
   vword_t                           out_q;
   logic                             out_valid_q;
 
@@ -764,62 +745,23 @@ module fj_dwt_vert
   assign write97 = deep_q[WriteStage97-7];
   assign last97  = deep_q[LastStage-7];
 
-  // Operands; a buffer that was not read counts as zero
-  always_ff @(posedge clk) begin
-    for (int lane = 0; lane < WordSamples; lane++) begin
-      v2_odd_q[lane]  <= v1_q.read_data ? data_rdata[lane] : '0;
-      v2_even_q[lane] <= v1_q.read_temporal ? temporal_rdata[TemporalEven][lane] : '0;
-      v2_old_q[lane]  <= v1_q.read_temporal ? temporal_rdata[TemporalHigh][lane] : '0;
-    end
-  end
-
-  // Predict: high = odd - floor((b + c) / 2)
-  always_ff @(posedge clk) begin
-    for (int lane = 0; lane < WordSamples; lane++) begin
-      automatic sample_t b = v2_q.b_from_input ? sample_t'(v2_q.tag.sample[lane]) : v2_even_q[lane];
-      automatic sample_t c = v2_q.c_from_even ? v2_even_q[lane] : sample_t'(v2_q.tag.sample[lane]);
-      v3_sum_q[lane] <= SampleW'((23'(signed'(b)) + 23'(signed'(c))) >>> 1);
-    end
-    v3_odd_q  <= v2_odd_q;
-    v3_even_q <= v2_even_q;
-    v3_old_q  <= v2_old_q;
-  end
-
-  always_ff @(posedge clk) begin
-    for (int lane = 0; lane < WordSamples; lane++) begin
-      v4_new_q[lane] <= sample_t'(v3_odd_q[lane]) - sample_t'(v3_sum_q[lane]);
-    end
-    v4_sum_q  <= v3_sum_q;
-    v4_even_q <= v3_even_q;
-    v4_old_q  <= v3_old_q;
-  end
-
-  // Update: low = even + floor((f + g + 2) / 4)
-  always_ff @(posedge clk) begin
-    for (int lane = 0; lane < WordSamples; lane++) begin
-      automatic
-      sample_t
-      f = v4_q.f_from_old ? sample_t'(v4_old_q[lane]) : sample_t'(v4_new_q[lane]);
-      automatic
-      sample_t
-      g = v4_q.g_from_old ? sample_t'(v4_old_q[lane]) : sample_t'(v4_new_q[lane]);
-      v5_pair_q[lane] <= SampleW'(23'(signed'(f)) + 23'(signed'(g)));
-    end
-    v5_sum_q  <= v4_sum_q;
-    v5_even_q <= v4_even_q;
-    v5_old_q  <= v4_old_q;
-    v5_new_q  <= v4_new_q;
-  end
-
-  always_ff @(posedge clk) begin
-    for (int lane = 0; lane < WordSamples; lane++) begin
-      v6_quarter_q[lane] <= SampleW'((sample_t'(v5_pair_q[lane]) + sample_t'(2)) >>> 2);
-    end
-    v6_sum_q  <= v5_sum_q;
-    v6_even_q <= v5_even_q;
-    v6_old_q  <= v5_old_q;
-    v6_new_q  <= v5_new_q;
-  end
+  // 5/3 lifting
+  fj_dwt_vert53 u_vert53 (
+      .clk           (clk),
+      .temporal_rdata(temporal_rdata),
+      .data_rdata    (data_rdata),
+      .read_temporal (v1_q.read_temporal),
+      .read_data     (v1_q.read_data),
+      .sample_predict(v1_q.tag.sample),
+      .b_from_input  (v1_q.b_from_input),
+      .c_from_even   (v1_q.c_from_even),
+      .f_from_old    (v3_q.f_from_old),
+      .g_from_old    (v3_q.g_from_old),
+      .out_sel       (v6_q.out_sel),
+      .sample_out    (v6_q.tag.sample),
+      .high_new      (high_new53),
+      .out_word      (out_word53)
+  );
 
   // 9/7 lifting
   fj_dwt_vert97 u_vert97 (
@@ -853,16 +795,8 @@ module fj_dwt_vert
       out_q        <= last97.tag;
       out_q.sample <= out_word97;
     end else if (valid_q[6] && v6_q.tag.filter == FILTER_53 && v6_q.emit) begin
-      out_q <= v6_q.tag;
-      for (int lane = 0; lane < WordSamples; lane++) begin
-        case (v6_q.out_sel)
-          OUT_LOW:      out_q.sample[lane] <= v6_even_q[lane] + v6_quarter_q[lane];
-          OUT_HIGH_NEW: out_q.sample[lane] <= v6_new_q[lane];
-          OUT_HIGH_OLD: out_q.sample[lane] <= v6_old_q[lane];
-          OUT_SUM:      out_q.sample[lane] <= v6_sum_q[lane] << 1;
-          default:      out_q.sample[lane] <= v6_q.tag.sample[lane];
-        endcase
-      end
+      out_q        <= v6_q.tag;
+      out_q.sample <= out_word53;
     end
   end
 
@@ -894,7 +828,7 @@ module fj_dwt_vert
   always_comb begin
     temporal_wdata = '0;
     temporal_wdata[TemporalEven] = v5_q.tag.sample;
-    temporal_wdata[TemporalHigh] = v5_new_q;
+    temporal_wdata[TemporalHigh] = high_new53;
     if (write97_valid) temporal_wdata = temporal_wdata97;
   end
 
