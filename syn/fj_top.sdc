@@ -1,11 +1,12 @@
 # Firth-J2K timing constraints, ASAP7 units (ps)
 
 set clock_period 1739
+set clock_uncertainty 50
 set port_max_delay 520
 set port_min_delay 40
 
 create_clock -name clk -period $clock_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+set_clock_uncertainty $clock_uncertainty [get_clocks clk]
 
 # All ports are synchronous to clk. The interconnect and the interrupt
 # controller are assumed to register at their side, so 30% of the cycle is
