@@ -27,12 +27,16 @@ ELAB_CMD = $(GATESYN) lint --top $(ELAB_TOP) --rules chip --no-latches \
 TOOL_VERSIONS_CMD = $(GATESYN) --version; $(POPPY) --version; $(LAYPNR) --version; $(EQCHECK) --version
 
 # Synthesis of the whole design at the slow corner: standard cells of every ASAP7 RVT group
-# at SS, the RAM macros as cells. The tool reports the estimated slack against the SDC's
-# clock on its FLOW-040 line, which the synth target prints.
+# at SS, the RAM macros as cells. tools/synth.tcl reads the file list, builds against the SDC
+# and writes the memories, the cells by module, the estimate behind the slack and the worst
+# SYNTH_PATHS endpoints into the log. The tool reports the estimated slack against the SDC's
+# clock on its FLOW-040 line, which the synth target prints. SYNTH_MARGIN (ps) takes that much
+# off the period, so that a run at 100 checks the margin kept for the spread between runs.
 SYNTH_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_LIBS = $(sort $(wildcard $(SYNTH_LIB_DIR)/asap7sc7p5t_*_RVT_SS_*)) \
   $(sort $(wildcard $(SYNTH_LIB_DIR)/fakeram*.lib $(SYNTH_LIB_DIR)/fakeregfile*.lib))
-SYNTH_CMD = $(GATESYN) --top $(SYNTH_TOP) $(addprefix --lib ,$(SYNTH_LIBS)) --threads $(NPROC) \
-  --sdc $(SYNTH_SDC) --same-polarity $(addprefix --blackbox ,$(ELAB_BLACKBOX)) \
-  -o $(SYNTH_DIR)/$(SYNTH_TOP).v -f $(SYNTH_F)
+SYNTH_PATHS ?= 20
+SYNTH_MARGIN ?= 0
+SYNTH_CMD = TMPDIR=/tmp $(GATESYN) tools/synth.tcl $(SYNTH_TOP) $(SYNTH_F) $(SYNTH_SDC) \
+  $(SYNTH_DIR)/$(SYNTH_TOP).v $(NPROC) $(SYNTH_PATHS) $(SYNTH_MARGIN) $(SYNTH_LIBS) -- $(ELAB_BLACKBOX) -- $(SYNTH_KEEP)
 SYNTH_SUMMARY = grep -E 'FLOW-04[06]' $(SYNTH_DIR)/synth.log
