@@ -424,11 +424,14 @@ cover-points:
 	@$(COVERAGE_REPORT) --check points
 
 # Synthesis of the whole design (outside CI): netlist and log in build/synth, and the
-# cell count and estimated slack at the stated clock on the last lines
+# cell count and estimated slack at the stated clock on the last lines. The units stay as
+# modules of the netlist (SYNTH_KEEP), so the log counts cells by unit.
 
 SYNTH_TOP ?= fj_top
 SYNTH_F ?= rtl/fj_top.f
 SYNTH_SDC ?= syn/fj_top.sdc
+SYNTH_UNITS := fj_csr fj_mem fj_ingest fj_dwt fj_cbuild fj_sched fj_rdest fj_t1 fj_mq fj_rate fj_t2 fj_out
+SYNTH_KEEP ?= $(if $(filter fj_top,$(SYNTH_TOP)),$(SYNTH_UNITS))
 SYNTH_DIR := $(BUILD)/synth
 
 synth:
