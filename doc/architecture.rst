@@ -162,6 +162,76 @@ latency of 400 cycles. The spill writes whole 64-word groups of 9 beats, and
 narrow blocks merge consecutive rows into one burst, because 16 write slots at
 400 cycles would otherwise run dry on small frames and on 32x32 blocks.
 
+On-chip memory
+--------------
+
+Every array of more than 4,096 bits that is read one entry at a time sits in RAM
+macros behind the RAM wrapper. A macro counts at its full size, also where
+the array leaves words or bits of it unused. The table gives the budget of
+each store at the largest tile and the macro bits that ``make synth`` places
+for it (1 kbit is 1,000 bits). Two lines are over their budget: each 12 KiB
+coder buffer takes two 2048 x 39 macros, and fj_t2 places 32 macros of
+128 x 64 for its tag-tree nodes and 16 for its kept pass counts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 12 20
+
+   * - Store
+     - Budget (kbit)
+     - Macros
+     - Macro bits (kbit)
+   * - fj_dwt line buffers, one bank per level
+     - 730
+     - 38
+     - 890
+   * - fj_dwt level-1 second bank and 512-entry output FIFOs
+     - 560
+     - 32
+     - 557
+   * - fj_ingest line buffers
+     - 100
+     - 12
+     - 98
+   * - fj_cbuild spill staging (staged beats and column state)
+     - 440
+     - 20
+     - 434
+   * - fj_cbuild read-back prefetch buffers
+     - 64
+     - 8
+     - 66
+   * - 24 block slots
+     - 1,900
+     - 24
+     - 1,917
+   * - six coder buffers of 12 KiB
+     - 590
+     - 12
+     - 958
+   * - fj_t2, fj_rate, fj_sched and fj_csr tables
+     - 150
+     - 91
+     - 637
+   * - total
+     - 4,534
+     - 237
+     - 5,558
+
+The second level-1 bank and the 512-entry level-1 FIFOs let level 1 run the
+next tile's first lines under the last tile's flush, and let the merge start
+the next tile while levels 2 to 5 drain. Without them a tile end costs about
+700 cycles, so back-to-back three-component 128 x 96 9/7 tiles ran at 1.858
+samples per cycle, against 1.987 with them (``dwt_rate``). Small tiles would otherwise
+use up the 12.5% that the throughput target leaves for tile switching and
+drain on their own.
+
+The spill staging holds up to eight beats of every block column that a row of
+blocks touches (330 columns at the largest tile). Coefficients arrive in
+raster order, and each 64-word group of a block must leave as one 9-beat
+burst, because 16 write slots at the 400-cycle latency keep up only with
+bursts of that length.
+
 Front end
 ---------
 
