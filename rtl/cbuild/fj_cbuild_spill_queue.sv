@@ -34,7 +34,7 @@ module fj_cbuild_spill_queue
 
   assign push       = push_valid && push_ready;
   assign push_ready = rst_n && count_q != CountW'(DEPTH);
-  assign head_valid = rst_n && count_q != '0;
+  assign head_valid = count_q != '0;
   assign head       = entries_q[head_q];
 
   always_ff @(posedge clk) begin

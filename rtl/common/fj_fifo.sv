@@ -40,7 +40,10 @@ module fj_fifo
   logic                  almost_full_q;
   logic                  almost_full_next;
 
-  assign push = in_valid && in_ready;
+  // Reset reaches in_ready only. The state below ignores it, because reset
+  // overrides every update, so no path runs from the reset input through the
+  // occupancy.
+  assign push = in_valid && !full_q;
   assign pop  = out_valid && out_ready;
 
   // Occupancy
@@ -68,7 +71,8 @@ module fj_fifo
     end
   end
 
-  // Nothing is taken or offered during reset
+  // Nothing is taken during reset. out_valid comes from a flop, low from the
+  // first edge in reset.
   assign in_ready    = rst_n && !full_q;
   assign count       = count_q;
   assign full        = full_q;
@@ -101,7 +105,7 @@ module fj_fifo
       end
     end
 
-    assign out_valid = rst_n && nonempty_q;
+    assign out_valid = nonempty_q;
 
     // Past the last entry, where no pointer goes, the read gives zero rather
     // than a value that synthesis is free to choose
@@ -163,7 +167,7 @@ module fj_fifo
       end
     end
 
-    assign out_valid = rst_n && head_valid_q;
+    assign out_valid = head_valid_q;
     assign out_data  = head_q;
 
   end else begin : g_ram
@@ -242,7 +246,7 @@ module fj_fifo
       end
     end
 
-    assign out_valid = rst_n && buffer_count_q != '0;
+    assign out_valid = buffer_count_q != '0;
     assign out_data  = buffer[buffer_read_ptr_q];
   end
 

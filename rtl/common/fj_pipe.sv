@@ -18,19 +18,23 @@ module fj_pipe #(
   logic             valid_q;
   logic [WIDTH-1:0] data_q;
 
-  // Nothing is taken or offered during reset
-  assign in_ready = rst_n && (!valid_q || out_ready);
+  logic             load;
+
+  // Nothing is taken during reset, and out_valid comes from its flop. The
+  // registers ignore the reset input, which overrides them anyway.
+  assign load     = !valid_q || out_ready;
+  assign in_ready = rst_n && load;
 
   always_ff @(posedge clk) begin
-    if (in_valid && in_ready) data_q <= in_data;
+    if (in_valid && load) data_q <= in_data;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) valid_q <= 1'b0;
-    else if (in_ready) valid_q <= in_valid;
+    else if (load) valid_q <= in_valid;
   end
 
-  assign out_valid = rst_n && valid_q;
+  assign out_valid = valid_q;
   assign out_data  = data_q;
 
 endmodule

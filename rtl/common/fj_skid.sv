@@ -26,7 +26,8 @@ module fj_skid #(
   logic             out_load;
   logic             push;
 
-  assign push     = in_valid && in_ready;
+  // The registers ignore the reset input, which overrides them anyway
+  assign push     = in_valid && !skid_valid_q;
   assign out_load = !out_valid_q || out_ready;
 
   // Data registers

@@ -226,7 +226,7 @@ module fj_csr
     // The cast keeps a lint of this module alone, where the port's type
     // parameter stays at its default, free of width warnings
     assign source_data[i] = completion_t'(completion[i].data);
-    assign completion[i].ready = source_ready[i] && rst_n;
+    assign completion[i].ready = source_ready[i];
 
     fj_skid #(
         .WIDTH($bits(completion_t))
@@ -318,6 +318,8 @@ module fj_csr
   assign sched.desc_count = channel_desc_count;
   assign sched.compl_count = channel_compl_count;
   assign sched.write_pointer = ring.write_pointer;
-  assign irq = channel_irq & {NumChannels{rst_n}};
+
+  // Each channel's interrupt comes from its own flop, low from the first edge in reset
+  assign irq = channel_irq;
 
 endmodule

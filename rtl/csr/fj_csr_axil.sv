@@ -210,13 +210,14 @@ module fj_csr_axil
     if (second_q && !write_q) r_data_q <= read_data;
   end
 
-  // Every ready and valid is held low while in reset
-  assign s_axil_awready = aw_ready_q && rst_n;
-  assign s_axil_wready  = w_ready_q && rst_n;
-  assign s_axil_arready = ar_ready_q && rst_n;
-  assign s_axil_bvalid  = b_valid_q && rst_n;
+  // Every ready and valid comes straight from its flop, so no path runs from
+  // the reset input to the port. They are low from the first edge in reset.
+  assign s_axil_awready = aw_ready_q;
+  assign s_axil_wready  = w_ready_q;
+  assign s_axil_arready = ar_ready_q;
+  assign s_axil_bvalid  = b_valid_q;
   assign s_axil_bresp   = b_resp_q;
-  assign s_axil_rvalid  = r_valid_q && rst_n;
+  assign s_axil_rvalid  = r_valid_q;
   assign s_axil_rdata   = r_data_q;
   assign s_axil_rresp   = RespOkay;
 

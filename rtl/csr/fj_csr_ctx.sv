@@ -95,7 +95,7 @@ module fj_csr_ctx
     end
   end
 
-  assign start_ready      = done_q && rst_n;
+  assign start_ready      = done_q;
   assign snapshot_active  = run_q || done_q;
   assign snapshot_channel = channel_q;
   assign snapshot_word    = word_q;
@@ -186,8 +186,9 @@ module fj_csr_ctx
     if (read_valid_q) rsp_data_q <= ram_rdata;
   end
 
-  assign req_ready = ready_q & {NumContextReaders{rst_n}};
-  assign rsp_valid = rsp_valid_q & {NumContextReaders{rst_n}};
+  // Ready and valid outputs come from flops that reset low
+  assign req_ready = ready_q;
+  assign rsp_valid = rsp_valid_q;
   assign rsp_data  = rsp_data_q;
 
 endmodule

@@ -69,7 +69,7 @@ module fj_dwt_merge
   end
 
   // Tile command goes out first
-  assign tile_out_valid = rst_n && tile_valid && !active_q;
+  assign tile_out_valid = tile_valid && !active_q;
   assign tile_out_data = tile.cmd;
   assign tile_ready = tile_out_valid && tile_out_ready;
 

@@ -505,7 +505,7 @@ module fj_dwt_vert
   assign data_quiet = !data_built.op.emit && word_first_q.has_data && !word_tile_end &&
       desc.filter == flush_desc_q.filter;
   assign data_turn = phase_q == bank_q && (!flush_active_q || OVERLAP && data_quiet);
-  assign data_decide = rst_n && data_turn && desc_valid && data_allow &&
+  assign data_decide = data_turn && desc_valid && data_allow &&
       (!data_built.op.emit || row_free && !(data_solo && settle_q != '0));
   assign data_issue = data_decide && word_valid_q && word_first_q.has_data && !data_hazard;
   assign consume_word = data_decide && word_valid_q && (!word_first_q.has_data || !data_hazard);
@@ -545,8 +545,7 @@ module fj_dwt_vert
 
   assign flush_solo = flush_end_q || flush_geom.width == TileWidthW'(1);
   assign flush_turn = flush_active_q && phase_q == flush_bank_q;
-  assign flush_decide = rst_n && flush_turn && flush_allow && row_free &&
-      !(flush_solo && settle_q != '0);
+  assign flush_decide = flush_turn && flush_allow && row_free && !(flush_solo && settle_q != '0);
   assign flush_issue = flush_decide && (flush_end_q || !flush_skip &&
       !(flush_filter97 && flush_built.line_skip) && !flush_hazard);
 

@@ -46,7 +46,7 @@ module fj_ingest_fill
     else ready_q <= 1'b1;
   end
 
-  assign r_ready = rst_n && ready_q;
+  assign r_ready = ready_q;
   assign beat    = r_valid && r_ready;
   assign entry   = table_q[r_tag];
 
@@ -118,7 +118,7 @@ module fj_ingest_fill
     if (beat && r_error) poison_data_q <= entry.frame;
   end
 
-  assign poison_valid = rst_n && poison_valid_q;
+  assign poison_valid = poison_valid_q;
   assign poison_data  = poison_data_q;
 
 endmodule

@@ -218,9 +218,9 @@ module fj_out
     if (tile_valid) tile_done_q <= tile_done;
   end
 
-  assign ring_drop.valid    = drop_valid_q && rst_n;
+  assign ring_drop.valid    = drop_valid_q;
   assign ring_drop.data     = drop_frame_q;
-  assign tile_written.valid = tile_valid_q && rst_n;
+  assign tile_written.valid = tile_valid_q;
   assign tile_written.data  = tile_done_q;
 
 endmodule

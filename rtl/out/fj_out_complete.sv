@@ -147,12 +147,12 @@ module fj_out_complete
     end
   end
 
-  assign completion.valid    = out_valid_q && rst_n;
+  assign completion.valid    = out_valid_q;
   assign completion.data     = out_q;
-  assign ring.commit_valid   = commit_valid_q && rst_n;
+  assign ring.commit_valid   = commit_valid_q;
   assign ring.commit_channel = commit_channel_q;
   assign ring.commit_pointer = commit_pointer_q;
-  assign frame_done.valid    = done_valid_q && rst_n;
+  assign frame_done.valid    = done_valid_q;
   assign frame_done.data     = done_q;
   assign retire              = retire_q;
 

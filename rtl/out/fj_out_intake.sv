@@ -137,7 +137,7 @@ module fj_out_intake
     end
   end
 
-  assign ctx_rd.req_valid   = reading_q && rst_n;
+  assign ctx_rd.req_valid   = reading_q;
   assign ctx_rd.req_channel = channel_q;
   assign ctx_rd.req_context = context_q;
   assign ctx_rd.req_word    = request_word;
@@ -441,7 +441,7 @@ module fj_out_intake
     if (emit) item_q <= next_item;
   end
 
-  assign item_valid = item_valid_q && rst_n;
+  assign item_valid = item_valid_q;
   assign item       = item_q;
 
   // -------------------------------------------------------------------------

@@ -271,7 +271,7 @@ module fj_t2
     end
   end
 
-  assign poison.valid = rst_n && poison_q;
+  assign poison.valid = poison_q;
   assign poison.data  = frame;
 
   // Header path

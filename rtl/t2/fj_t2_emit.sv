@@ -71,7 +71,7 @@ module fj_t2_emit
     if (header_valid && header_ready) last_header_q <= header.chunk;
   end
 
-  assign chunk_valid = rst_n && out_valid_q;
+  assign chunk_valid = out_valid_q;
   assign chunk = out_q;
   assign frame_end = chunk_valid && chunk_ready && out_q.chunk == CHUNK_FRAME_END;
 

@@ -173,7 +173,7 @@ module fj_t2_frame
   end
 
   // Frame-context words 0 to 4
-  assign ctx_req_valid = rst_n && state_q == F_READ && issue_q < 3'(NumReadWords);
+  assign ctx_req_valid = state_q == F_READ && issue_q < 3'(NumReadWords);
   assign ctx_req_channel = decided_q.channel;
   assign ctx_req_context = decided_q.context_id;
   assign ctx_req_word = issue_q < 3'd5 ? ContextWordW'(issue_q) :

@@ -198,6 +198,7 @@ class Test {
   bool failed_ = false;
 
   bool in_reset_ = true;
+  uint64_t reset_start_ = 0;
   bool first_after_reset_ = false;
   uint64_t reset_until_ = 4;
   uint64_t next_reset_ = 0;
@@ -385,8 +386,9 @@ void Test::check_and_commit() {
     bool out_valid = (top_->fifo_out_valid >> i) & 1;
     bool out_ready = (top_->fifo_out_ready >> i) & 1;
     int size = static_cast<int>(fifo.entries.size());
+    // Valids come from flops, so they are low from the first edge in reset
     if (in_reset_) {
-      if (in_ready || out_valid) {
+      if (cycle_ > reset_start_ && (in_ready || out_valid)) {
         snprintf(text, sizeof(text), "fifo %d: in_ready %d out_valid %d during reset", i, in_ready,
                  out_valid);
         fail(text);
@@ -453,7 +455,7 @@ void Test::check_and_commit() {
     int size = static_cast<int>(slice.entries.size());
     int capacity = i == 0 ? 2 : 1;
     if (in_reset_) {
-      if (in_ready || out_valid) {
+      if (cycle_ > reset_start_ && (in_ready || out_valid)) {
         snprintf(text, sizeof(text), "slice %d: in_ready %d out_valid %d during reset", i,
                  in_ready, out_valid);
         fail(text);
@@ -624,6 +626,7 @@ int Test::run() {
   for (cycle_ = 0; cycle_ < cycles_ && !failed_; cycle_++) {
     if (cycle_ == next_reset_) {
       in_reset_ = true;
+      reset_start_ = cycle_;
       reset_until_ = cycle_ + 1 + random_() % 3;
       next_reset_ = cycle_ + 10000 + random_() % 30000;
       resets_++;

@@ -50,9 +50,9 @@ module fj_csr_axil_chk
     end
   end
 
-  // Quiet in reset
+  // Quiet from the second reset cycle, since every output comes from a flop
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !(s_axil_awready || s_axil_wready ||
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !(s_axil_awready || s_axil_wready ||
       s_axil_arready || s_axil_bvalid || s_axil_rvalid))
   else $error("%m: ready or valid high in reset");
 

@@ -62,9 +62,9 @@ module fj_ingest_chk
   assign sample_fire   = sample_out_valid && sample_out_ready;
   assign beat_samples  = sample_out_data.second_valid ? TileWidthW'(2) : TileWidthW'(1);
 
-  // Reset
+  // Quiet from the second reset cycle, since some outputs come from flops
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |->
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |->
       !tile_in_ready && !ar_valid && !r_ready && !tile_out_valid && !sample_out_valid && !poison_valid)
   else $error("%m: valid or ready high during reset");
 

@@ -118,9 +118,9 @@ module fj_out_chk
       aw_valid |-> 32'(aw_addr[11:BeatShift]) + 32'(aw_len) < PageBeats)
   else $error("%m: burst crosses a 4 KiB boundary");
 
-  // Nothing offered during reset
+  // Nothing offered from the second reset cycle, since valids come from flops
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !(chunk_ready || req_valid || aw_valid || w_valid ||
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !(chunk_ready || req_valid || aw_valid || w_valid ||
       b_ready || completion_valid || commit_valid || done_valid || drop_valid || written_valid))
   else $error("%m: valid or ready high during reset");
 

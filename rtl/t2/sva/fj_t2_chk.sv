@@ -23,8 +23,8 @@ module fj_t2_chk
     input logic       [            1:0] keep_release
 );
 
-  // Nothing is offered or taken during reset
-  assert property (@(posedge clk) !rst_n |-> !chunk_valid && !decided_ready && !keep_ready &&
+  // Nothing is offered or taken from the second reset cycle, since valids come from flops
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !chunk_valid && !decided_ready && !keep_ready &&
                    !ar_valid && !r_ready && !ctx_req_valid && !poison_valid)
   else $error("fj_t2: valid or ready high during reset");
 
