@@ -163,7 +163,7 @@ module fj_t2_frame
   end
 
   // Frame geometry
-  assign ctx_req_valid = rst_n && state_q == F_READ && issue_q < 3'(GeometryWords);
+  assign ctx_req_valid = state_q == F_READ && issue_q < 3'(GeometryWords);
   assign ctx_req_channel = decided_q.channel;
   assign ctx_req_context = decided_q.context_id;
   assign ctx_req_word = FcFormat + ContextWordW'(issue_q);
