@@ -765,18 +765,59 @@ whose block grid in the precinct is m blocks on its longer side.
    ``(slope + 32768) >> 5``, from 0 to 2047.
 
 3. When the cost C of all groups of the frame is at most A, every block keeps
-   all its passes and the kept units U are C. Otherwise the cut bin is the
-   highest bin at which the groups of that bin and of every higher bin cost
-   more than A. The groups above the cut bin are therefore a prefix of each
-   block. A block's kept pass count starts as the largest end of its
-   groups above the cut bin (0 when it has none), and U starts as the cost of
-   every group above the cut bin. The groups of the cut bin are then visited
-   in frame order, and in pass order within a block. A group extends its
-   block's kept count to its end and adds its cost to U, unless that would
-   take U above A or its first pass differs from the block's kept count. A
-   group that fails either test is skipped, and the visit goes on with the
-   next group, so a block stops at its first skipped group while later blocks
-   can still fill what is left.
+   all its passes and the kept units U are C. Otherwise the frame is trimmed,
+   and the cut bin is the highest bin at which the groups of that bin and of
+   every higher bin cost more than A. The groups above the cut bin are
+   therefore a prefix of each block. A block's kept pass count starts as the
+   largest end of its groups above the cut bin (0 when it has none), and U
+   starts as the cost of every group above the cut bin. The groups of the cut
+   bin are then visited in frame order, and in pass order within a block. A
+   group extends its block's kept count to its end and adds its cost to U,
+   unless that would take U above A or its first pass differs from the
+   block's kept count. A group that fails either test is skipped, and the
+   visit goes on with the next group, so a block stops at its first skipped
+   group while later blocks can still fill what is left. Call the kept count
+   of a block after this visit K1, and U after it U1.
+
+4. A trimmed frame then fills what step 3 left, Q = A - U1 units. Every group
+   that step 3 did not take (for each block its groups from pass K1 on) goes
+   into a second histogram with its cost. The second cut bin is the highest
+   bin at which the second histogram's groups of that bin and of every higher
+   bin cost more than Q. Such a bin always exists, because the second
+   histogram holds C - U1 units. It is never above the cut bin. A block's
+   groups of the second histogram above the second cut bin are a prefix from
+   K1, and the block keeps them. Its kept count after them is Ka, and the
+   units left, Q2, start as Q less the cost of every such group of the frame.
+   The second cut bin is then visited in frame order with the test of step 3.
+   A group of the second histogram in the second cut bin extends its block's
+   kept count to its end and takes its charge from Q2, unless the charge is
+   above Q2 or its first pass differs from the block's kept count. The charge
+   of a group from pass i to pass j is ``X(j) - X(i)``, the exact change of
+   the block's cost below. When the visit leaves a block, Q2 grows by the
+   block's refund, ``G - X(Ka)``, where G is the cost of the block's groups
+   up to pass Ka. Every block is refunded so, in frame order, after the tests
+   of its own groups and before those of the next block, whether or not it
+   has a group in the second cut bin. The refund is never negative. The kept
+   units are then ``U = A - Q2`` with Q2 after the last block.
+
+5. The exact cost X(K) of a block that keeps its first K passes is 0 for K = 0,
+   and otherwise ``7 R(K) + Z + T + H(K)`` units. H(K) counts the block's own
+   header bits: for every layer in which the block sends passes (see
+   Codestream), the pass-count codeword, the Lblock increment codeword and
+   one length field per pass. With m passes in the layer, Lblock equal to λ
+   before the layer, and b the largest bit length of the layer's pass
+   lengths, the increment is ``d = max(0, b - λ)``, Lblock becomes ``λ + d``,
+   and the layer costs ``cw(m) + d + 1 + m (λ + d)`` bits. The bit length of
+   a length is its number of bits without leading zeros (3 for 5, 6 for 40).
+   Lblock starts at 3, and cw(m) is 1, 2, 4, 9 and 16 bits for m = 1, 2, 3 to
+   5, 6 to 36 and 37 to 164. A layer in which the block sends no pass adds nothing to H, and the
+   inclusion tag tree, the zero bit-plane tag tree and packet padding stay at
+   the bounds of the cost table. Which layer a pass goes into depends only on
+   the record's cumulative pass counts, so X(j) is fixed by the block's record
+   for every j, whatever the tests decide. X(K) never exceeds the cost of the
+   block's first K passes in the cost table, which makes the refund
+   non-negative. The charge of a single group can exceed its cost, because a
+   longer pass raises Lblock for every pass of its layer.
 
 .. list-table::
    :header-rows: 1
@@ -811,10 +852,78 @@ decides: the coded bytes, F plus the length of every pass of every block
 (zero for status AXI), and the final bytes, ``F + ceil((E + U) / 7)`` for
 status OK and zero otherwise. A frame that arrived poisoned, or whose record
 reads returned an error, is decided with status AXI whatever its allotment.
-The records are read a second time after the decision, to give each block its
-kept count. A read that fails there cannot change a decision already sent, so
-that block and every later block of the frame keep no pass, which keeps the
-codestream within its budget, and the sizes are reported with status AXI.
+The records are read again after the decision: once when the frame keeps
+every pass, and twice when it is trimmed (steps 3 and 4). The last of these
+reads gives each block its kept count. A read that fails after the decision
+cannot change the decision already sent. The block whose read failed and
+every later block of the frame then keep no pass, and when the failure is in
+the first of the two reads of a trimmed frame, every block keeps none. This
+keeps the codestream within its budget, and the sizes are reported with
+status AXI.
+
+Example of a trimmed frame
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Take one layer (n = 1), and two blocks with Z = 2 and T = 1 and an allotment
+A of 255 units. Block 0 has passes of 5, 6, 3 and 40 bytes, so w = 6, and
+block 1 has passes of 4, 9 and 3 bytes, so w = 4. Suppose their hull groups
+fall into the bins below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 16 26 26
+
+   * - Block
+     - Passes
+     - Bin
+     - Cost (units)
+     - X at the group end
+   * - 0
+     - 0 and 1
+     - 900
+     - 49 + 49 = 98
+     - 77 + 3 + 9 = 89
+   * - 0
+     - 2
+     - 700
+     - 29
+     - 98 + 3 + 14 = 115
+   * - 0
+     - 3
+     - 600
+     - 286
+     - 378 + 3 + 32 = 413
+   * - 1
+     - 0
+     - 900
+     - 38
+     - 28 + 3 + 5 = 36
+   * - 1
+     - 1
+     - 650
+     - 68
+     - 91 + 3 + 12 = 106
+   * - 1
+     - 2
+     - 600
+     - 27
+     - 112 + 3 + 18 = 133
+
+The full cost C is 546, above A, so the frame is trimmed. The groups above bin
+600 cost 233 and with bin 600 they cost 546, so bin 600 is the cut bin and U
+starts at 233. In frame order, block 0's group of 286 units and block 1's
+group of 27 units both fail the test, because 22 units are left. So K1 is 3
+for block 0 and 2 for block 1, and Q = 22.
+
+The second histogram holds the two skipped groups, both in bin 600, 313 units
+in all, so the second cut bin is 600, no group lies above it and Q2 starts at
+22. Block 0's group charges ``413 - 115 = 298`` units, 12 more than its cost,
+because its 40-byte pass takes Lblock from 3 to 6. It fails the test. Leaving
+block 0 refunds ``98 + 29 - 115 = 12`` units (29 header units in the cost
+table against 17 exact), so Q2 becomes 34. Block 1's group charges ``133 -
+106 = 27`` units, which fit, so block 1 keeps 3 passes and Q2 becomes 7.
+Leaving block 1 refunds ``38 + 68 - 106 = 0``. Block 0 keeps 3 passes, block
+1 keeps 3, and U is ``255 - 7 = 248``.
 
 Each channel keeps an adapted threshold. The coded size of frame n updates the
 threshold used by frame n + 2, whatever the timing, and frames that end with
