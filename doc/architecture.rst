@@ -150,8 +150,8 @@ each way:
    * - coefficient spill and read-back
      - 3.9
      - 3.9
-   * - block records (two rate reads, packet building)
-     - 0.3
+   * - block records (three rate reads, packet building)
+     - 0.4
      - 0.1
    * - coded data and codestream
      - 0.3
@@ -233,9 +233,53 @@ Rate control and output
 After a frame's last block is coded, fj_rate reads the frame's block records,
 groups each block's passes at its convex hull points, bins the groups by slope
 in a two-level histogram, and finds the cut bin with a fixed-depth prefix sum.
-Every cost it counts is an upper bound, so no codestream exceeds its budget.
-It reports the coded and final sizes to fj_rdest, which moves the channel's
-threshold for frame n + 2.
+A trimmed frame is read twice more. The second read fills the cut bin in frame
+order and puts every group it leaves into the same histogram, cleared for the
+purpose, which gives a second cut bin for what the fill left. The third read
+replays the first fill, fills the second cut bin and sends each block's kept
+count to fj_t2. On that read a block is charged the exact bits of its own
+codewords (pass counts per layer, Lblock increments and length fields) rather
+than their bound, so the bytes that the bounds and whole passes leave unused
+on small budgets go to later blocks. Tag trees and padding stay at their
+bounds, and no codestream exceeds its budget. fj_rate then reports the coded
+and final sizes to fj_rdest, which moves the channel's threshold for frame
+n + 2.
+
+The unit is split along these steps:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Module
+     - Job
+   * - fj_rate
+     - frame sequence, decision, clip flags, kept-count queue
+   * - fj_rate_context
+     - frame-context reads and subband weights
+   * - fj_rate_geometry
+     - the frame's blocks in order, fixed costs and empty-block bounds
+   * - fj_rate_reader
+     - record reads, one pass entry a cycle
+   * - fj_rate_hull_pool, fj_rate_hull, fj_rate_cross
+     - eight hull engines, exact slope tests, group costs and bins
+   * - fj_rate_exact
+     - exact header bits at every point of a block, beside its hull
+   * - fj_rate_hist
+     - the histogram and the cut-bin search
+   * - fj_rate_fill
+     - both fills, the refunds and what is left of the allotment
+   * - fj_rate_sizes
+     - fixed costs, allotment, kept units and final bytes
+   * - fj_rate_feedback
+     - feedback held until the frame's completion entry
+
+Each engine keeps the exact header bits of every point, formed as the passes
+arrive, so a group's exact charge is the difference of two points and does
+not depend on what the fills decide. The fills then need one 32-bit add on
+what is left per group. The refund of a block, its bound less its exact cost,
+is summed in a stage ahead of the second fill, so that fill's add on a block's
+last group already holds the refund.
 
 fj_t2 lays out each tile's precinct grids when the tile starts and takes its
 packets phase by phase in the progression order. Each resolution and

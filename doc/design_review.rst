@@ -8,7 +8,9 @@ and the interface specification now carry, and the test or run that covers it.
 A test that has not landed yet is marked so. The cases of the second review
 are numbered R1 to R6, those of the code review of the landed block path
 C1 to C6, and the faults that the irreversible path's model and the top-level
-tests found in the specification and the RTL D1 to D14.
+tests found in the specification and the RTL D1 to D14. Rows 14 and later
+come from a review of the changes for the complete block and continue the
+first numbering.
 
 .. list-table::
    :header-rows: 1
@@ -170,6 +172,40 @@ tests found in the specification and the RTL D1 to D14.
        each a CONFIG completion with nothing admitted. ``top_blockpath``: a
        coded ring 16 bytes too small at the top level. ``top_short`` and
        ``top_corners``: a CONFIG completion, its events and the next frame.
+   * - 14
+     - One layer at 10:1. A block keeps 7 short passes (exact header 39
+       bits), and a fill of the bytes left at exact costs adds passes of 15,
+       20 and 130 bytes. Lblock must rise to 8 and the header grows by 56
+       bits against 24 charged, so the frame can exceed its budget. With two
+       layers, passes moved into layer 1 pay nothing for that layer's pass
+       count.
+     - critical
+     - A block's exact cost is taken only for the whole block, when the
+       extra fill leaves it, and the groups it adds are charged as the exact
+       change of its own codewords (pass counts per layer, Lblock increments,
+       length fields). Tag trees, first inclusion and packet padding stay
+       bounded, and fj_t2 does no header-only build. The rule is in the
+       interface specification, Rate control, steps 4 and 5.
+     - ``rate_unit``: every decision, kept count and final size against the
+       model, on random frames of one to four layers with random layer
+       counts in the records, and on blocks of seven short passes followed
+       by 15, 20 and 130-byte passes, so that the extra fill raises Lblock.
+       The model's codestream size never exceeds the budget. These cases
+       have not landed yet.
+   * - 15
+     - The fill stops at block Y, block Y + 1 skipped its cut-bin group, and
+       a later fill offers that block's next group, so fj_t2 would keep the
+       skipped group uncounted. With a start test instead, all leftover bytes
+       went to the first tiles' groups of near-zero slope.
+     - high
+     - A second histogram of every group that the first fill leaves (for
+       each block from its first untaken group on), a second cut bin from
+       the bytes left, and a fill of that bin in frame order with the start
+       test, so a block never skips a group.
+     - ``rate_unit``: multi-tile frames trimmed with a second cut bin, kept
+       counts a prefix and equal to the model's. ``top_lossy_tiles``: a noise
+       tile beside a flat tile at 10:1 (outside CI, not run on this
+       revision).
    * - R1
      - A one-tile 96 x 64 frame. The last coder's record write takes 400
        cycles to answer, rate control reads the record at once and gets a

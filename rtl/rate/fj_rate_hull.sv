@@ -136,6 +136,35 @@ module fj_rate_hull
     end
   end
 
+  // Exact header bits at every point
+  logic               exact_valid;
+  logic [  PassW-1:0] exact_index;
+  logic [HeaderW-1:0] exact_bits;
+  logic               exact_busy;
+  logic [HeaderW-1:0] exact_point [2**PointW];
+
+  fj_rate_exact u_exact (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .pass_take   (take && !item.block_end),
+      .pass_length (item.length),
+      .zero_planes (item.zero_planes),
+      .band_levels (item.block.tree_levels),
+      .layer_passes(item.layer_passes),
+      .layers_m1   (layers_m1),
+      .block_done  (state_q == H_DRAIN),
+      .point_valid (exact_valid),
+      .point_index (exact_index),
+      .point_bits  (exact_bits),
+      .busy        (exact_busy)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || state_q == H_DRAIN) exact_point[0] <= '0;
+    else if (exact_valid) exact_point[PointW'(exact_index)+1'b1] <= exact_bits;
+  end
+
+
   // Test pipeline tags
   logic                                test_valid_q   [TestDepth];
   logic        [     PointW-1:0]       test_point_q   [TestDepth];
@@ -279,7 +308,8 @@ module fj_rate_hull
       case (state_q)
         H_ACCUM: if (take && item.block_end) state_q <= H_RESOLVE;
         H_RESOLVE: begin
-          if (!add_valid_q && !low_valid_q && !mid_valid_q && PassW'(next_q) > count_q && tests_idle && !issue && walk_allow) begin
+          if (!add_valid_q && !low_valid_q && !mid_valid_q && !exact_busy && PassW'(next_q) > count_q &&
+              tests_idle && !issue && walk_allow) begin
             state_q      <= H_WALK;
             walk_index_q <= PointW'(1);
             walk_gap_q   <= 1'b0;
@@ -359,8 +389,10 @@ module fj_rate_hull
   assign info_length = length_q;
 
   // Walk stage 1: the group's end points
-  logic [PointW-1:0] walk_a;
-  logic [PointW-1:0] walk_e;
+  logic [ PointW-1:0] walk_a;
+  logic [ PointW-1:0] walk_e;
+  logic [HeaderW-1:0] walk_xa_q;
+  logic [HeaderW-1:0] walk_xe_q;
 
   assign walk_a = stack[walk_index_q-1'b1];
   assign walk_e = stack[walk_index_q];
@@ -387,6 +419,8 @@ module fj_rate_hull
     walk_le_q <= length_point[walk_e];
     walk_da_q <= dist_point[walk_a];
     walk_de_q <= dist_point[walk_e];
+    walk_xa_q <= exact_point[walk_a];
+    walk_xe_q <= exact_point[walk_e];
   end
 
   // Walk stage 2: low half of the gain, length and header bits
@@ -395,6 +429,7 @@ module fj_rate_hull
   logic [HalfDistW-1:0] gain_da_high_q;
   logic [  LenSumW-1:0] spent_q;
   logic [  HeaderW-1:0] header_q;
+  logic [  HeaderW-1:0] exact_q;
   logic [  HeaderW-1:0] first_units;
 
   assign first_units = HeaderW'(width_q) - HeaderW'(2) + HeaderW'(info.zero_planes) +
@@ -405,6 +440,7 @@ module fj_rate_hull
     gain_de_high_q <= walk_de_q[DistSumW-1:HalfDistW];
     gain_da_high_q <= walk_da_q[DistSumW-1:HalfDistW];
     spent_q <= walk_le_q - walk_la_q;
+    exact_q <= walk_xe_q - walk_xa_q;
     header_q       <= HeaderW'(walk_end_q[0] - walk_first_q[0]) * HeaderW'(width_q) +
         HeaderW'(codeword_bits(
         walk_end_q[0]
@@ -425,6 +461,11 @@ module fj_rate_hull
   logic        [          1:0] cost_carry_q;
   logic        [  LenSumW-1:0] spent_part_q;
 
+  // The bound less the exact header bits of the group, carried beside the
+  // cost to the group register
+  localparam int unsigned RefundDepth = WalkDepth - 3;
+  logic signed [RefundW-1:0] refund_q[RefundDepth];
+
   // Seven times the length is eight times it plus its inverse plus one
   assign spent_inverse = ~spent_q[CostPartW-1:0];
   assign cost_low = (CostPartW + 2)'({spent_q[CostPartW-4:0], 3'b000}) +
@@ -440,6 +481,8 @@ module fj_rate_hull
     cost_low_q <= cost_low[CostPartW-1:0];
     cost_carry_q <= cost_low[CostPartW+1:CostPartW];
     spent_part_q <= spent_q;
+    refund_q[0] <= $signed({1'b0, header_q}) - $signed({1'b0, exact_q});
+    for (int unsigned k = 1; k < RefundDepth; k++) refund_q[k] <= refund_q[k-1];
   end
 
   // Walk stage 4: top bits of the gain and the length, and the high part of
@@ -563,6 +606,7 @@ module fj_rate_hull
     group.first_pass <= walk_first_q[WalkDepth-2];
     group.end_pass   <= walk_end_q[WalkDepth-2];
     group.cost       <= cost_weighted_q;
+    group.refund     <= refund_q[RefundDepth-1];
   end
 
   assign group.bin   = bin_q;

@@ -39,14 +39,33 @@ package fj_rate_pkg;
   typedef logic [NumSubbands*StepKeepW-1:0] step_table_t;
   typedef logic [NumSubbands-1:0][WeightW-1:0] weight_table_t;
 
+  // Byte counts of a frame
+  localparam int unsigned BytesW = 40;
+
+  // Steps of the per-frame sizes
+  typedef enum logic [2:0] {
+    SIZE_IDLE,
+    SIZE_FIXED,
+    SIZE_MARGIN,
+    SIZE_ALLOT,
+    SIZE_KEPT,
+    SIZE_DIVIDEND,
+    SIZE_DIVIDE
+  } size_step_e;
+
   // Tile-parts of a frame, at most six a tile
   localparam int unsigned PartCountW = TileIndexW + 3;
 
   // Tag-tree levels of a precinct band
   localparam int unsigned TreeW = 4;
 
-  // Header bits that every pass and block may cost
+  // Header bits that every pass and block may cost, and the difference
+  // between the bound and the exact bits of a group
   localparam int unsigned HeaderW = 12;
+  localparam int unsigned RefundW = HeaderW + 1;
+
+  // Pass counts of the layers before the last, from the record
+  typedef logic [MaxLayers-2:0][PassW-1:0] layer_passes_t;
 
   // One code-block of the frame walk
   typedef struct packed {
@@ -68,6 +87,7 @@ package fj_rate_pkg;
     logic [PlaneW-1:0]       plane;
     rate_block_t             block;
     logic [PlaneW-1:0]       zero_planes;
+    layer_passes_t           layer_passes;
     logic                    overflow;
     logic                    error;
   } pass_item_t;
@@ -77,7 +97,8 @@ package fj_rate_pkg;
     logic [PassW-1:0] first_pass;
     logic [PassW-1:0] end_pass;
     logic [CostW-1:0] cost;
-    logic [BinW-1:0]  bin;
+    logic [BinW-1:0] bin;
+    logic signed [RefundW-1:0] refund;
   } rate_group_t;
 
   // L(x) of the log2 domain: 256 times the top bit position plus a table of the
@@ -127,6 +148,19 @@ package fj_rate_pkg;
     else if (passes <= PassW'(5)) codeword_bits = 5'd4;
     else if (passes <= PassW'(36)) codeword_bits = 5'd9;
     else codeword_bits = 5'd16;
+  endfunction
+
+  // Exact header bits of one packet of a block: the pass-count codeword, the
+  // Lblock increment and one length field per pass, for m passes whose
+  // longest length has the given bit length, with Lblock before the packet
+  function automatic logic [HeaderW-1:0] packet_bits(
+      input logic [PassW-1:0] passes, input logic [4:0] longest, input logic [4:0] lblock);
+    logic [4:0] increment;
+    logic [4:0] width;
+    increment = longest > lblock ? longest - lblock : '0;
+    width = longest > lblock ? longest : lblock;
+    packet_bits = HeaderW'(codeword_bits(passes)) + HeaderW'(increment) + HeaderW'(1) +
+        HeaderW'(passes) * HeaderW'(width);
   endfunction
 
   // 512 (g - e) + 2 T[u >> 6], the part of a subband weight that its step

@@ -42,6 +42,7 @@ module fj_rate_reader
     rate_block_t           block;
     logic [PassW-1:0]      passes;
     logic [PlaneW-1:0]     zero_planes;
+    layer_passes_t         layer_passes;
     logic                  overflow;
     logic [BeatCountW-1:0] first_beats;
     logic [BeatCountW-1:0] second_beats;
@@ -68,6 +69,7 @@ module fj_rate_reader
     rate_block_t       block;
     logic [PassW-1:0]  passes;
     logic [PlaneW-1:0] zero_planes;
+    layer_passes_t     layer_passes;
     logic              overflow;
     logic              error;
   } queue_entry_t;
@@ -180,11 +182,12 @@ module fj_rate_reader
   assign header_out_ready = queue_in_valid && queue_in_ready;
 
   always_comb begin
-    queue_in.block       = header_out.block;
-    queue_in.passes      = header_out.passes;
-    queue_in.zero_planes = header_out.zero_planes;
-    queue_in.overflow    = header_out.overflow;
-    queue_in.error       = header_out.error;
+    queue_in.block        = header_out.block;
+    queue_in.passes       = header_out.passes;
+    queue_in.zero_planes  = header_out.zero_planes;
+    queue_in.layer_passes = header_out.layer_passes;
+    queue_in.overflow     = header_out.overflow;
+    queue_in.error        = header_out.error;
   end
 
   always_ff @(posedge clk) begin
@@ -282,6 +285,9 @@ module fj_rate_reader
     header_in.block = pending_out;
     header_in.passes = in_passes;
     header_in.zero_planes = mem_rd.r_data[15:11];
+    for (int unsigned l = 0; l < MaxLayers - 1; l++) begin
+      header_in.layer_passes[l] = mem_rd.r_data[32+8*l+:PassW];
+    end
     header_in.overflow = mem_rd.r_data[30];
     header_in.first_beats  = in_beats > BeatCountW'(AxiMaxBeats) ? BeatCountW'(AxiMaxBeats) : in_beats;
     header_in.second_beats = in_beats - BeatCountW'(AxiMaxBeats);
@@ -422,14 +428,15 @@ module fj_rate_reader
 
   always_ff @(posedge clk) begin
     if (step) begin
-      out_q.block_end   <= at_end;
-      out_q.length      <= entry[PassLengthW-1:0];
-      out_q.distortion  <= entry[32+:DistW];
-      out_q.plane       <= entry[17+:PlaneW];
-      out_q.block       <= queue_out.block;
-      out_q.zero_planes <= queue_out.zero_planes;
-      out_q.overflow    <= queue_out.overflow;
-      out_q.error       <= queue_out.error || beat_error_q;
+      out_q.block_end    <= at_end;
+      out_q.length       <= entry[PassLengthW-1:0];
+      out_q.distortion   <= entry[32+:DistW];
+      out_q.plane        <= entry[17+:PlaneW];
+      out_q.block        <= queue_out.block;
+      out_q.zero_planes  <= queue_out.zero_planes;
+      out_q.layer_passes <= queue_out.layer_passes;
+      out_q.overflow     <= queue_out.overflow;
+      out_q.error        <= queue_out.error || beat_error_q;
     end
   end
 
