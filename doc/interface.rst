@@ -779,26 +779,28 @@ whose block grid in the precinct is m blocks on its longer side.
    group while later blocks can still fill what is left. Call the kept count
    of a block after this visit K1, and U after it U1.
 
-4. A trimmed frame then fills what step 3 left, Q = A - U1 units. Every group
-   that step 3 did not take (for each block its groups from pass K1 on) goes
-   into a second histogram with its cost. The second cut bin is the highest
-   bin at which the second histogram's groups of that bin and of every higher
-   bin cost more than Q. Such a bin always exists, because the second
-   histogram holds C - U1 units. It is never above the cut bin. A block's
-   groups of the second histogram above the second cut bin are a prefix from
-   K1, and the block keeps them. Its kept count after them is Ka, and the
-   units left, Q2, start as Q less the cost of every such group of the frame.
-   The second cut bin is then visited in frame order with the test of step 3.
-   A group of the second histogram in the second cut bin extends its block's
-   kept count to its end and takes its charge from Q2, unless the charge is
-   above Q2 or its first pass differs from the block's kept count. The charge
-   of a group from pass i to pass j is ``X(j) - X(i)``, the exact change of
-   the block's cost below. When the visit leaves a block, Q2 grows by the
-   block's refund, ``G - X(Ka)``, where G is the cost of the block's groups
-   up to pass Ka. Every block is refunded so, in frame order, after the tests
-   of its own groups and before those of the next block, whether or not it
-   has a group in the second cut bin. The refund is never negative. The kept
-   units are then ``U = A - Q2`` with Q2 after the last block.
+4. A trimmed frame then fills what step 3 left, Q = A - U1 units. A block
+   whose group at pass K1 lies in the cut bin, one that step 3 stopped on a
+   skipped group, keeps its K1 passes in this step. The groups of every other
+   block from pass K1 on go into a second histogram with their costs. They
+   all lie below the cut bin. When the second histogram costs at most Q,
+   every block keeps all its groups there, and the units left, Q2, start as
+   Q less that cost. Otherwise the second cut bin is the highest bin at which
+   the second histogram's groups of that bin and of every higher bin cost
+   more than Q. A block's groups of the second histogram above the second
+   cut bin are a prefix from K1, and the block keeps them, and Q2 starts as Q
+   less the cost of every such group of the frame. In either case Ka is a
+   block's kept count after this. The blocks are then visited in frame
+   order, with the test of step 3 on the groups of the second cut bin, if
+   there is one. Such a group extends its block's kept count to its end and
+   takes its charge from Q2, unless the charge is above Q2 or its first pass
+   differs from the block's kept count. The charge of a group from pass i to
+   pass j is ``X(j) - X(i)``, the exact change of the block's cost below.
+   When the visit leaves a block, Q2 grows by the block's refund, ``G -
+   X(Ka)``, where G is the cost of the block's groups up to pass Ka. Every
+   block is refunded so, in frame order, after the tests of its own groups
+   and before those of the next block. The refund is never negative. The
+   kept units are then ``U = A - Q2`` with Q2 after the last block.
 
 5. The exact cost X(K) of a block that keeps its first K passes is 0 for K = 0,
    and otherwise ``7 R(K) + Z + T + H(K)`` units. H(K) counts the block's own
@@ -905,157 +907,26 @@ fall into the bins below.
      - 91 + 3 + 12 = 106
    * - 1
      - 2
-     - 600
+     - 550
      - 27
      - 112 + 3 + 18 = 133
 
 The full cost C is 546, above A, so the frame is trimmed. The groups above bin
-600 cost 233 and with bin 600 they cost 546, so bin 600 is the cut bin and U
-starts at 233. In frame order, block 0's group of 286 units and block 1's
-group of 27 units both fail the test, because 22 units are left. So K1 is 3
-for block 0 and 2 for block 1, and Q = 22.
+600 cost 233 and with bin 600 they cost 519, so bin 600 is the cut bin and U
+starts at 233. Block 0's group of 286 units in the cut bin fails the test,
+because 22 units are left. So K1 is 3 for block 0 and 2 for block 1, and
+Q = 22.
 
-The second histogram holds the two skipped groups, both in bin 600, 313 units
-in all, so the second cut bin is 600, no group lies above it and Q2 starts at
-22. Block 0's group charges ``413 - 115 = 298`` units, 12 more than its cost,
-because its 40-byte pass takes Lblock from 3 to 6. It fails the test. Leaving
-block 0 refunds ``98 + 29 - 115 = 12`` units (29 header units in the cost
-table against 17 exact), so Q2 becomes 34. Block 1's group charges ``133 -
-106 = 27`` units, which fit, so block 1 keeps 3 passes and Q2 becomes 7.
-Leaving block 1 refunds ``38 + 68 - 106 = 0``. Block 0 keeps 3 passes, block
-1 keeps 3, and U is ``255 - 7 = 248``.
-
-Each channel keeps an adapted threshold. The coded size of frame n updates the
-threshold used by frame n + 2, whatever the timing, and frames that end with
-AXI, CONFIG or BUDGET make no update. The rate unit sends a frame's sizes only
-after the frame's completion entry has left the output unit, with status AXI
-when that entry's status is AXI. With C the frame's bytes before trimming
-(fixed costs plus every coded pass) and B its budget, the update adds
-``L(C) - L(B + B / 2)`` to the threshold, which saturates at the 16-bit
-signed range. The adaptation therefore steers the coders to about half as much
-again as the budget, so that trimming chooses among enough coded passes to
-come close to the post-compression optimum. A frame that applies a copy with
-``CFG_THRESHOLD.LOAD`` uses ``CFG_THRESHOLD.VALUE`` as its threshold, and
-updates from earlier frames are dropped. Frames of a channel are decided in
-the order they started, so their updates arrive in that order.
-``CH_THRESHOLD`` shows the threshold with every update received so far, and
-takes a loaded value when the loading frame's first block is decided.
-
-Pass selection
-~~~~~~~~~~~~~~
-
-The selection before coding uses the statistics of the block's coefficients,
-gathered while the block is read back. For each plane p from 0 to 15, with m a
-coefficient's magnitude and f the six bits below bit p as in Block coding:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 20 80
-
-   * - Statistic
-     - Definition
-   * - ``n_sig[p]``
-     - coefficients whose top set bit is bit p
-   * - ``n_ref[p]``
-     - coefficients whose top set bit is above p
-   * - ``n_zero[p]``
-     - the other coefficients (zero included)
-   * - ``d[p]``
-     - the sum of ``48 + 3f`` over the first group and of ``f - 16`` (bit p
-       set) or ``48 - f`` (bit p clear) over the second, which is exactly the
-       sum of S over the plane's passes
-   * - ``bits[p]``
-     - ``56 n_sig[p] + 16 n_ref[p] + 4 n_zero[p]``, an estimate of the
-       plane's coded length in sixteenths of a bit
-
-Slopes are compared in a log2 domain with 8 fractional bits. For an integer
-x of at least 1, ``L(x) = 256 e + T[m]``, where e is the position of the top set
-bit of x, m the five bits below it (zero where x has fewer bits), and
-``T[m] = round(256 log2(1 + m / 32))``. The slope of plane p is
-``L(d[p]) - L(bits[p]) + 512 p + W``, where W is the subband's weight (see
-Subband weights), ``bits[p]`` below 1 counts as 1, and a ``d[p]`` below 1
-gives the lowest slope, -32768. The threshold of the last of n layers is the
-frame's threshold, and layer l < n - 1 adds ``16 * CFG_LAYER_OFFSET.Ll``. Layer
-l takes the k planes from the top down to the lowest plane whose slope is at
-least its threshold (k is zero when no plane reaches it), so a plane of low
-slope between two that reach it is taken as well. Its cumulative pass count is
-``3 k - 2`` for k planes (zero for none), and never less than the layer
-before. The counts of layers beyond the configured number repeat the last
-layer's count. In the reversible path every plane of every block is selected
-for the first layer.
-
-The coders code the planes of the last layer plus one more, where the block
-has one. The record's pass count is the number of passes coded.
-
-A block's coded planes are cut into jobs from the top. A plane's work is
-``2 n_sig[p] + n_ref[p] + n_zero[p] / 4`` (rounded down), and a job's work is
-the sum over its planes plus the block's coefficient count. The work passed
-on with a job saturates at 65535. A plane starts a
-new job when adding it would take the current job above ``CFG_SCHED.JOB_CAP``
-and the current job already has a plane. A cap of zero gives one job. A block
-with no magnitude plane has one job of no planes.
-
-Subband weights
-~~~~~~~~~~~~~~~
-
-A plane's ``d[p]`` and a group's gain count squared error in quantized
-magnitudes. To compare slopes across subbands as squared error in the image,
-the irreversible path adds the weight
-
-``W = G + 512 (g - e) + 2 T[u >> 6]``
-
-to each slope, in the same log2 domain. Here g is the band gain, e and u are
-the exponent and mantissa of the subband's step (Sample transforms), and T is
-the table of Pass selection. The last two terms are the log2 of the squared
-step. They leave out the sample depth, because it is the same for every
-subband of a frame.
-
-G is ``round(256 log2 E)``, where E is the energy of the subband's synthesis
-basis: the sum of the squares of the samples that the standard's inverse 9/7
-transform makes from a single coefficient of value 1 in the middle of the
-subband of a large tile. The inverse scales low-pass samples by K and
-high-pass samples by 1/K, which undoes the scaling of Sample transforms. G
-depends on the band and on the subband's level, where level 1 is the finest
-and resolution r is level ``LEVELS + 1 - r``. The LL band lies at level
-``LEVELS``, so its G depends on the level count, and the LL column gives it
-for ``LEVELS`` equal to the row's level. With zero levels the tile-component
-is the LL band and G is 0.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 16 28 28 28
-
-   * - Level
-     - LL
-     - HL and LH
-     - HH
-   * - 0
-     - 0
-     -
-     -
-   * - 1
-     - 499
-     - 8
-     - -483
-   * - 2
-     - 1046
-     - 511
-     - -25
-   * - 3
-     - 1574
-     - 1057
-     - 541
-   * - 4
-     - 2090
-     - 1584
-     - 1078
-   * - 5
-     - 2603
-     - 2100
-     - 1597
-
-The table is computed by ``dv/gen/subband_weights.py``. The reversible path
-uses W = 0 for every subband.
+Block 0 was stopped in the cut bin and stays out of the second histogram.
+Block 1's group of 27 units in bin 550 is all the second histogram holds. It
+costs more than Q, so bin 550 is the second cut bin, no group lies above it
+and Q2 starts at 22. Leaving block 0 refunds ``98 + 29 - 115 = 12`` units (29
+header units in the cost table against 17 exact), so Q2 becomes 34. Block 1's
+group charges ``133 - 106 = 27`` units, which fit, so block 1 keeps 3 passes
+and Q2 becomes 7. Leaving block 1 refunds ``38 + 68 - 106 = 0``. Block 0 keeps
+3 passes, block 1 keeps 3, and U is ``255 - 7 = 248``. Had block 0 not been
+stopped, its group would have charged ``413 - 115 = 298`` units, 12 more than
+its cost, because its 40-byte pass takes Lblock from 3 to 6.
 
 Scheduling
 ----------
