@@ -234,8 +234,11 @@ After a frame's last block is coded, fj_rate reads the frame's block records,
 groups each block's passes at its convex hull points, bins the groups by slope
 in a two-level histogram, and finds the cut bin with a fixed-depth prefix sum.
 A trimmed frame is read twice more. The second read fills the cut bin in frame
-order and puts every group it leaves into the same histogram, cleared for the
-purpose, which gives a second cut bin for what the fill left. The third read
+order and puts the groups it leaves into the same histogram, cleared for the
+purpose, which gives a second cut bin for what the fill left. A block that the
+fill stopped on a skipped group of the cut bin stays out, because that group
+cost more than what was left and would always make the cut bin the second cut
+bin as well. The third read
 replays the first fill, fills the second cut bin and sends each block's kept
 count to fj_t2. On that read a block is charged the exact bits of its own
 codewords (pass counts per layer, Lblock increments and length fields) rather

@@ -198,10 +198,13 @@ first numbering.
        skipped group uncounted. With a start test instead, all leftover bytes
        went to the first tiles' groups of near-zero slope.
      - high
-     - A second histogram of every group that the first fill leaves (for
+     - A second histogram of the groups that the first fill leaves (for
        each block from its first untaken group on), a second cut bin from
        the bytes left, and a fill of that bin in frame order with the start
-       test, so a block never skips a group.
+       test, so a block never skips a group. A block that the first fill
+       stopped on a skipped group of the cut bin stays out of the second
+       histogram, because that group alone costs more than what is left and
+       would pin the second cut bin to the cut bin.
      - ``rate_unit``: multi-tile frames trimmed with a second cut bin, kept
        counts a prefix and equal to the model's. ``top_lossy_tiles``: a noise
        tile beside a flat tile at 10:1 (outside CI, not run on this

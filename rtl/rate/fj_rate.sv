@@ -28,7 +28,7 @@ module fj_rate
 );
 
   localparam int unsigned KeepDepth = 32;
-  localparam int unsigned SettleCycles = 4;
+  localparam int unsigned SettleCycles = 5;
   localparam int unsigned SettleW = $clog2(SettleCycles + 1);
   localparam int unsigned KeepCountW = $clog2(KeepDepth + 1);
   localparam int unsigned SumPartW = 12;
@@ -151,6 +151,10 @@ module fj_rate
   logic            [           BinW-1:0]                  cut_bin_q;
   logic            [           BinW-1:0]                  second_cut_bin_q;
   logic            [        SettleW-1:0]                  settle_q;
+  logic                                                   settle_done;
+  logic                                                   second_all_q;
+  logic            [          CostW-1:0]                  second_cost;
+  logic            [          CostW-1:0]                  second_above;
 
   // Fills
   logic                                                   fill_read;
@@ -232,7 +236,7 @@ module fj_rate
           if (frame_decided.ready) state_q <= status_q == STATUS_OK ? T_READ2 : T_FEEDBACK;
         end
         T_READ2: if (fill_end) state_q <= trimmed_q ? T_SETTLE : T_KEPT;
-        T_SETTLE: if (settle_q == SettleW'(SettleCycles)) state_q <= T_SEARCH2;
+        T_SETTLE: if (settle_done) state_q <= second_all_q ? T_READ3 : T_SEARCH2;
         T_SEARCH2: if (cut_found) state_q <= T_READ3;
         T_READ3: if (fill_end) state_q <= T_KEPT;
         T_KEPT: if (part_last) state_q <= T_DIVIDEND;
@@ -294,7 +298,7 @@ module fj_rate
   // Frame walk, once per record read
   assign geometry_start = (state_q == T_SETUP && !frame_q.poisoned) ||
       (state_q == T_DECIDE && frame_decided.ready && status_q == STATUS_OK) ||
-      (state_q == T_SEARCH2 && cut_found);
+      load_second;
 
   fj_rate_geometry u_geometry (
       .clk           (clk),
@@ -489,28 +493,47 @@ module fj_rate
   end
 
   assign search_first = state_q == T_CHECK && !frame_q.poisoned && !error_q && allotment >= 0 && trimmed;
-  assign search_second = state_q == T_SETTLE && settle_q == SettleW'(SettleCycles);
+  assign settle_done = state_q == T_SETTLE && settle_q == SettleW'(SettleCycles);
+  assign search_second = settle_done && !second_all_q;
 
-  // The last adds of the histogram land a few cycles after the fill's last
-  // block, so the second search waits for them
+  // The last adds of the histogram and of its total land a few cycles after
+  // the fill's last block, so the second search waits for them. When the
+  // second histogram fits in what is left, every group in it is kept and no
+  // search is made.
   always_ff @(posedge clk) begin
     if (state_q != T_SETTLE) settle_q <= '0;
     else settle_q <= settle_q + 1'b1;
+    if (state_q == T_SETTLE && settle_q == SettleW'(SettleCycles - 1)) begin
+      second_all_q <= !($signed({1'b0, second_cost}) > first_left);
+    end
   end
+
+  fj_rate_sum #(
+      .WIDTH     (CostW),
+      .ADD_WIDTH (CostW),
+      .PART_WIDTH(SumPartW)
+  ) u_second_cost (
+      .clk      (clk),
+      .clear    (state_q == T_DECIDE),
+      .add_valid(fill_hist_valid),
+      .add_value(fill_hist_cost),
+      .sum      (second_cost)
+  );
 
   // Fills of the reads after the decision. What is left starts as the
   // allotment less the full cost, or less the cost above the cut bin.
-  assign fill_read   = state_q == T_READ2 || state_q == T_READ3;
-  assign keep_read   = (state_q == T_READ2 && !trimmed_q) || state_q == T_READ3;
-  assign load_first  = state_q == T_CHECK || (state_q == T_SEARCH && cut_found);
-  assign load_second = state_q == T_SEARCH2 && cut_found;
-  assign start_cost  = state_q == T_CHECK ? full_cost : cut_above;
+  assign fill_read = state_q == T_READ2 || state_q == T_READ3;
+  assign keep_read = (state_q == T_READ2 && !trimmed_q) || state_q == T_READ3;
+  assign load_first = state_q == T_CHECK || (state_q == T_SEARCH && cut_found);
+  assign load_second = (state_q == T_SEARCH2 && cut_found) || (settle_done && second_all_q);
+  assign second_above = second_all_q ? second_cost : cut_above;
+  assign start_cost = state_q == T_CHECK ? full_cost : cut_above;
 
   always_ff @(posedge clk) begin
     if (state_q == T_CHECK) cut_bin_q <= '0;
     else if (state_q == T_SEARCH && cut_found) cut_bin_q <= cut_bin;
     if (state_q == T_CHECK) second_cut_bin_q <= '0;
-    else if (load_second) second_cut_bin_q <= cut_bin;
+    else if (load_second) second_cut_bin_q <= second_all_q ? '0 : cut_bin;
   end
 
   fj_rate_fill u_fill (
@@ -524,9 +547,10 @@ module fj_rate
       .restart       (load_second),
       .allotment     (allotment),
       .start_cost    (start_cost),
-      .second_above  (cut_above),
+      .second_above  (second_above),
       .cut_bin       (cut_bin_q),
       .second_cut_bin(second_cut_bin_q),
+      .second_all    (second_all_q),
       .group_valid   (group_valid),
       .group_has     (group_has),
       .group_final   (group_final),

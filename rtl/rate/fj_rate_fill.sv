@@ -25,6 +25,7 @@ module fj_rate_fill
     input logic        [ CostW-1:0] second_above,
     input logic        [  BinW-1:0] cut_bin,
     input logic        [  BinW-1:0] second_cut_bin,
+    input logic                     second_all,
 
     // Groups in frame order
     input logic                    group_valid,
@@ -84,6 +85,8 @@ module fj_rate_fill
   logic              in_cut;
   logic              first_fill;
   logic              first_taken;
+  logic              stopped_q;
+  logic              second_group;
 
   assign start_low = {1'b0, allotment[31:0]} - {1'b0, start_cost[31:0]};
   assign start_high = allotment[AllotW-1:32] - HighW'(start_cost[CostW-1:32]);
@@ -118,6 +121,16 @@ module fj_rate_fill
     end
   end
 
+  // A block that the first fill stops on a skipped group of the cut bin
+  // keeps its passes in the second fill, and its groups stay out of the
+  // second histogram
+  always_ff @(posedge clk) begin
+    if (!rst_n || restart || load_first) stopped_q <= 1'b0;
+    else if (valid) stopped_q <= !group_final && (stopped_q || (in_cut && !first_fill));
+  end
+
+  assign second_group = group_has && !first_taken && !in_cut && !stopped_q;
+
   always_ff @(posedge clk) begin
     if (!rst_n || restart || load_first) first_kept_q <= '0;
     else if (valid)
@@ -129,7 +142,7 @@ module fj_rate_fill
   // Untaken groups of the read after the decision
   always_ff @(posedge clk) begin
     if (!rst_n) hist_valid <= 1'b0;
-    else hist_valid <= !second_read && trimmed && valid && group_has && !first_taken;
+    else hist_valid <= !second_read && trimmed && valid && second_group;
     hist_bin  <= group.bin;
     hist_cost <= group.cost;
   end
@@ -151,15 +164,16 @@ module fj_rate_fill
     if (!rst_n) a_valid_q <= 1'b0;
     else a_valid_q <= valid;
     if (valid) begin
-      a_final_q     <= group_final;
-      a_prefix_q    <= group_has && (first_taken || group.bin > second_cut_bin);
-      a_candidate_q <= group_has && !first_taken && group.bin == second_cut_bin;
-      a_first_q     <= group.first_pass;
-      a_end_q       <= group.end_pass;
-      a_refund_q    <= group.refund;
-      a_charge_q    <= ChargeW'(group.cost) - widen(group.refund);
-      a_info_q      <= info;
-      a_passes_q    <= info_passes;
+      a_final_q <= group_final;
+      a_prefix_q <= (group_has && first_taken) ||
+          (second_group && (second_all || group.bin > second_cut_bin));
+      a_candidate_q <= second_group && !second_all && group.bin == second_cut_bin;
+      a_first_q <= group.first_pass;
+      a_end_q <= group.end_pass;
+      a_refund_q <= group.refund;
+      a_charge_q <= ChargeW'(group.cost) - widen(group.refund);
+      a_info_q <= info;
+      a_passes_q <= info_passes;
     end
   end
 
