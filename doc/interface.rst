@@ -863,6 +863,22 @@ the first of the two reads of a trimmed frame, every block keeps none. This
 keeps the codestream within its budget, and the sizes are reported with
 status AXI.
 
+Each channel keeps an adapted threshold. The coded size of frame n updates the
+threshold used by frame n + 2, whatever the timing, and frames that end with
+AXI, CONFIG or BUDGET make no update. The rate unit sends a frame's sizes only
+after the frame's completion entry has left the output unit, with status AXI
+when that entry's status is AXI. With C the frame's bytes before trimming
+(fixed costs plus every coded pass) and B its budget, the update adds
+``L(C) - L(B + B / 2)`` to the threshold, which saturates at the 16-bit
+signed range. The adaptation therefore steers the coders to about half as much
+again as the budget, so that trimming chooses among enough coded passes to
+come close to the post-compression optimum. A frame that applies a copy with
+``CFG_THRESHOLD.LOAD`` uses ``CFG_THRESHOLD.VALUE`` as its threshold, and
+updates from earlier frames are dropped. Frames of a channel are decided in
+the order they started, so their updates arrive in that order.
+``CH_THRESHOLD`` shows the threshold with every update received so far, and
+takes a loaded value when the loading frame's first block is decided.
+
 Example of a trimmed frame
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -927,6 +943,122 @@ and Q2 becomes 7. Leaving block 1 refunds ``38 + 68 - 106 = 0``. Block 0 keeps
 3 passes, block 1 keeps 3, and U is ``255 - 7 = 248``. Had block 0 not been
 stopped, its group would have charged ``413 - 115 = 298`` units, 12 more than
 its cost, because its 40-byte pass takes Lblock from 3 to 6.
+
+Pass selection
+~~~~~~~~~~~~~~
+
+The selection before coding uses the statistics of the block's coefficients,
+gathered while the block is read back. For each plane p from 0 to 15, with m a
+coefficient's magnitude and f the six bits below bit p as in Block coding:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Statistic
+     - Definition
+   * - ``n_sig[p]``
+     - coefficients whose top set bit is bit p
+   * - ``n_ref[p]``
+     - coefficients whose top set bit is above p
+   * - ``n_zero[p]``
+     - the other coefficients (zero included)
+   * - ``d[p]``
+     - the sum of ``48 + 3f`` over the first group and of ``f - 16`` (bit p
+       set) or ``48 - f`` (bit p clear) over the second, which is exactly the
+       sum of S over the plane's passes
+   * - ``bits[p]``
+     - ``56 n_sig[p] + 16 n_ref[p] + 4 n_zero[p]``, an estimate of the
+       plane's coded length in sixteenths of a bit
+
+Slopes are compared in a log2 domain with 8 fractional bits. For an integer
+x of at least 1, ``L(x) = 256 e + T[m]``, where e is the position of the top set
+bit of x, m the five bits below it (zero where x has fewer bits), and
+``T[m] = round(256 log2(1 + m / 32))``. The slope of plane p is
+``L(d[p]) - L(bits[p]) + 512 p + W``, where W is the subband's weight (see
+Subband weights), ``bits[p]`` below 1 counts as 1, and a ``d[p]`` below 1
+gives the lowest slope, -32768. The threshold of the last of n layers is the
+frame's threshold, and layer l < n - 1 adds ``16 * CFG_LAYER_OFFSET.Ll``. Layer
+l takes the k planes from the top down to the lowest plane whose slope is at
+least its threshold (k is zero when no plane reaches it), so a plane of low
+slope between two that reach it is taken as well. Its cumulative pass count is
+``3 k - 2`` for k planes (zero for none), and never less than the layer
+before. The counts of layers beyond the configured number repeat the last
+layer's count. In the reversible path every plane of every block is selected
+for the first layer.
+
+The coders code the planes of the last layer plus one more, where the block
+has one. The record's pass count is the number of passes coded.
+
+A block's coded planes are cut into jobs from the top. A plane's work is
+``2 n_sig[p] + n_ref[p] + n_zero[p] / 4`` (rounded down), and a job's work is
+the sum over its planes plus the block's coefficient count. The work passed
+on with a job saturates at 65535. A plane starts a
+new job when adding it would take the current job above ``CFG_SCHED.JOB_CAP``
+and the current job already has a plane. A cap of zero gives one job. A block
+with no magnitude plane has one job of no planes.
+
+Subband weights
+~~~~~~~~~~~~~~~
+
+A plane's ``d[p]`` and a group's gain count squared error in quantized
+magnitudes. To compare slopes across subbands as squared error in the image,
+the irreversible path adds the weight
+
+``W = G + 512 (g - e) + 2 T[u >> 6]``
+
+to each slope, in the same log2 domain. Here g is the band gain, e and u are
+the exponent and mantissa of the subband's step (Sample transforms), and T is
+the table of Pass selection. The last two terms are the log2 of the squared
+step. They leave out the sample depth, because it is the same for every
+subband of a frame.
+
+G is ``round(256 log2 E)``, where E is the energy of the subband's synthesis
+basis: the sum of the squares of the samples that the standard's inverse 9/7
+transform makes from a single coefficient of value 1 in the middle of the
+subband of a large tile. The inverse scales low-pass samples by K and
+high-pass samples by 1/K, which undoes the scaling of Sample transforms. G
+depends on the band and on the subband's level, where level 1 is the finest
+and resolution r is level ``LEVELS + 1 - r``. The LL band lies at level
+``LEVELS``, so its G depends on the level count, and the LL column gives it
+for ``LEVELS`` equal to the row's level. With zero levels the tile-component
+is the LL band and G is 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Level
+     - LL
+     - HL and LH
+     - HH
+   * - 0
+     - 0
+     -
+     -
+   * - 1
+     - 499
+     - 8
+     - -483
+   * - 2
+     - 1046
+     - 511
+     - -25
+   * - 3
+     - 1574
+     - 1057
+     - 541
+   * - 4
+     - 2090
+     - 1584
+     - 1078
+   * - 5
+     - 2603
+     - 2100
+     - 1597
+
+The table is computed by ``dv/gen/subband_weights.py``. The reversible path
+uses W = 0 for every subband.
 
 Scheduling
 ----------
