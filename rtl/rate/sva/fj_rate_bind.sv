@@ -33,3 +33,19 @@ bind fj_rate fj_rate_chk u_rate_chk (
     .clip_seen(clip_seen_q),
     .clip_frame(clip_frame_q)
 );
+
+bind fj_rate_fill fj_rate_fill_chk u_fill_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .active      (active),
+    .second_read (second_read),
+    .refund_valid(a_valid_q),
+    .refund_final(a_final_q),
+    .refund      (refund_next),
+    .block_valid (b_valid_q),
+    .block_final (b_final_q),
+    .block_kept  (block_kept),
+    .kept_before (second_kept_q),
+    .first_left  (first_left),
+    .kept_left   (kept_left)
+);
