@@ -503,7 +503,14 @@ module fj_rate
   always_ff @(posedge clk) begin
     if (state_q != T_SETTLE) settle_q <= '0;
     else settle_q <= settle_q + 1'b1;
-    if (state_q == T_SETTLE && settle_q == SettleW'(SettleCycles - 1)) begin
+  end
+
+  // Cleared with the decision, so the second read's unused choices carry
+  // no value from an earlier frame
+  always_ff @(posedge clk) begin
+    if (!rst_n || state_q == T_CHECK) begin
+      second_all_q <= 1'b0;
+    end else if (state_q == T_SETTLE && settle_q == SettleW'(SettleCycles - 1)) begin
       second_all_q <= !($signed({1'b0, second_cost}) > first_left);
     end
   end

@@ -187,9 +187,9 @@ module fj_rate_fill
   logic                         b_candidate_q;
   logic        [     PassW-1:0] b_first_q;
   logic        [     PassW-1:0] b_end_q;
-  logic        [   ChargeW-1:0] b_charge_q;
+  logic        [          31:0] b_charge_q;
   logic        [   ChargeW-1:0] b_charge_less_q;
-  logic        [   ChargeW-1:0] b_refund_q;
+  logic        [          31:0] b_refund_q;
   pass_item_t                   b_info_q;
   logic        [     PassW-1:0] b_passes_q;
 
@@ -210,9 +210,9 @@ module fj_rate_fill
       b_candidate_q <= a_candidate_q;
       b_first_q <= a_first_q;
       b_end_q <= a_end_q;
-      b_charge_q <= a_charge_q;
+      b_charge_q <= a_charge_q[31:0];
       b_charge_less_q <= a_charge_q - {{(ChargeW - RefundSumW) {refund_sum_q[RefundSumW-1]}}, refund_sum_q};
-      b_refund_q <= {{(ChargeW - RefundSumW) {refund_next[RefundSumW-1]}}, refund_next};
+      b_refund_q <= 32'(refund_next);
       b_info_q <= a_info_q;
       b_passes_q <= a_passes_q;
     end
@@ -226,37 +226,48 @@ module fj_rate_fill
   logic  [  PassW-1:0] second_kept_q;
   logic  [       32:0] second_start_low;
   logic  [  HighW-1:0] second_start_high;
-  logic  [ChargeW-1:0] low_less_charge;
+  logic  [       32:0] low_less_charge;
   logic  [ChargeW-1:0] low_less_net;
-  logic  [ChargeW-1:0] low_plus_refund;
-  logic  [ChargeW-1:0] low_next;
+  logic  [       32:0] low_plus_refund;
   logic  [  HighW-1:0] high_more;
   logic  [  HighW-1:0] high_less;
+  left_t               left_charged;
+  left_t               left_netted;
+  left_t               left_refunded;
+  left_t               left_filled;
+  left_t               left_kept;
   logic                second_fill;
-  logic                second_change;
 
   assign second_start_low = {1'b0, first_q.low} - {1'b0, second_above[31:0]};
   assign second_start_high = first_q.high - HighW'(second_above[CostW-1:32]);
 
-  assign low_less_charge = ChargeW'(second_q.low) - b_charge_q;
+  // A charge is below 2^32 and never negative, and so is a refund, so their
+  // adds need 33 bits; the charge less the refund can be negative
+  assign low_less_charge = {1'b0, second_q.low} - {1'b0, b_charge_q};
   assign low_less_net = ChargeW'(second_q.low) - b_charge_less_q;
-  assign low_plus_refund = ChargeW'(second_q.low) + b_refund_q;
+  assign low_plus_refund = {1'b0, second_q.low} + {1'b0, b_refund_q};
 
   assign second_fill = second_read && b_candidate_q && second_kept_q == b_first_q && fits(
       second_q.high, low_less_charge[32]
   );
-  assign second_change = second_read && b_valid_q && (b_final_q || second_fill);
 
-  // The high part's step is formed beside the low adds and picked by their
-  // carry, so no add follows the low part's carry chain
+  // Each case forms its own high part beside its low add, from the high
+  // part's steps, so only the pick of a case follows the fit test
   assign high_more = second_q.high + 1'b1;
   assign high_less = second_q.high - 1'b1;
 
-  always_comb begin
-    if (!b_final_q) low_next = low_less_charge;
-    else if (second_fill) low_next = low_less_net;
-    else low_next = low_plus_refund;
-  end
+  assign left_charged.low = low_less_charge[31:0];
+  assign left_charged.high = low_less_charge[32] ? high_less : second_q.high;
+  assign left_netted.low = low_less_net[31:0];
+  assign left_netted.high = low_less_net[ChargeW-1] ? high_less :
+      (low_less_net[32] ? high_more : second_q.high);
+  assign left_refunded.low = low_plus_refund[31:0];
+  assign left_refunded.high = low_plus_refund[32] ? high_more : second_q.high;
+
+  // Both outcomes of the fit test are formed from the group's place in its
+  // block alone, so the test picks between two
+  assign left_filled = b_final_q ? left_netted : left_charged;
+  assign left_kept = b_final_q ? left_refunded : second_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) second_borrow_q <= 1'b0;
@@ -270,10 +281,8 @@ module fj_rate_fill
       second_q <= {second_start_high, second_start_low[31:0]};
     end else if (second_borrow_q) begin
       second_q.high <= second_q.high - 1'b1;
-    end else if (second_change) begin
-      second_q.low <= low_next[31:0];
-      if (low_next[ChargeW-1]) second_q.high <= high_less;
-      else if (low_next[32]) second_q.high <= high_more;
+    end else if (second_read && b_valid_q) begin
+      second_q <= second_fill ? left_filled : left_kept;
     end
   end
 
