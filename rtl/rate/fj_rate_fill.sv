@@ -1,11 +1,12 @@
 // Fills of the cut bins, on the groups of a record read in frame order. The
 // first fill keeps the groups above the cut bin and fills the cut bin while
-// what is left lasts. On the read after the decision it sends every group it
-// does not take to the second histogram. The last read replays the first
-// fill, keeps the second histogram's groups above the second cut bin, fills
-// the second cut bin at exact charges and refunds each block the bound less
-// the exact cost of what it kept before that. Each fill is one stage, and
-// the refunds are summed in a stage between them.
+// what is left lasts. On the read after the decision it sends the groups it
+// leaves to the second histogram, except those of blocks it stopped in the
+// cut bin. The last read replays the first fill, keeps the second
+// histogram's groups above the second cut bin, fills the second cut bin at
+// exact charges and refunds each block the bound less the exact cost of what
+// it kept before that. Each fill is one stage, and the refunds are summed in
+// a stage between them.
 module fj_rate_fill
   import fj_pkg::*;
   import fj_rate_pkg::*;
