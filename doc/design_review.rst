@@ -8,8 +8,8 @@ and the interface specification now carry, and the test or run that covers it.
 A test that has not landed yet is marked so. The cases of the second review
 are numbered R1 to R6, those of the code reviews of the RTL C1 to C7, and the
 faults that the irreversible path's model and the top-level tests found in the
-specification and the RTL D1 to D14. Rows 14 to 16 come from the review of the
-changes for the complete block.
+specification and the RTL D1 to D14. Rows 14 to 16 come from a review of the
+changes for the complete block and continue the first numbering.
 
 .. list-table::
    :header-rows: 1
@@ -171,6 +171,42 @@ changes for the complete block.
        each a CONFIG completion with nothing admitted. ``top_blockpath``: a
        coded ring 16 bytes too small at the top level. ``top_short`` and
        ``top_corners``: a CONFIG completion, its events and the next frame.
+   * - 14
+     - One layer at 10:1. A block keeps 7 short passes (exact header 39
+       bits), and a fill of the bytes left at exact costs adds passes of 15,
+       20 and 130 bytes. Lblock must rise to 8 and the header grows by 56
+       bits against 24 charged, so the frame can exceed its budget. With two
+       layers, passes moved into layer 1 pay nothing for that layer's pass
+       count.
+     - critical
+     - A block's exact cost is taken only for the whole block, when the
+       extra fill leaves it, and the groups it adds are charged as the exact
+       change of its own codewords (pass counts per layer, Lblock increments,
+       length fields). Tag trees, first inclusion and packet padding stay
+       bounded, and fj_t2 does no header-only build. The rule is in the
+       interface specification, Rate control, steps 4 and 5.
+     - ``rate_unit``: every decision, kept count and final size against the
+       model, on random frames of one to four layers with random layer
+       counts in the records, and on blocks of seven short passes followed
+       by 15, 20 and 130-byte passes, so that the extra fill raises Lblock.
+       The model's codestream size never exceeds the budget.
+   * - 15
+     - The fill stops at block Y, block Y + 1 skipped its cut-bin group, and
+       a later fill offers that block's next group, so fj_t2 would keep the
+       skipped group uncounted. With a start test instead, all leftover bytes
+       went to the first tiles' groups of near-zero slope.
+     - high
+     - A second histogram of the groups that the first fill leaves (for
+       each block from its first untaken group on), a second cut bin from
+       the bytes left, and a fill of that bin in frame order with the start
+       test, so a block never skips a group. A block that the first fill
+       stopped on a skipped group of the cut bin stays out of the second
+       histogram, because that group alone costs more than what is left and
+       would pin the second cut bin to the cut bin.
+     - ``rate_unit``: multi-tile frames trimmed with a second cut bin, kept
+       counts a prefix and equal to the model's. ``top_lossy_tiles``: a noise
+       tile beside a flat tile at 10:1 (outside CI, not run on this
+       revision).
    * - 16
      - 4x4 blocks, with slots given back at the last coefficient fetch.
        Block X frees slot 5 at its last fetch, Z is read into slot 5, coded
@@ -193,9 +229,10 @@ changes for the complete block.
        two coders, jobs sent behind a job without bytes, poison, coder
        errors and a reset in mid-traffic with tags in use. ``coder_unit``:
        every last fetch report against the job's slot reads, before its
-       done, with the slot overwritten after it. The top-level run of 4x4
-       blocks at 400-cycle write latency is written by the top-level tests
-       and has not landed yet.
+       done, with the slot overwritten after it. ``multi_small_blocks``
+       (outside CI): four channels of 4x4-block frames with every write
+       response 400 cycles late, byte for byte with the model and every block
+       parsed into its packets.
    * - R1
      - A one-tile 96 x 64 frame. The last coder's record write takes 400
        cycles to answer, rate control reads the record at once and gets a
