@@ -162,7 +162,13 @@ Tests
        poisoned frames and read errors in either record read, random orders
        and tile-parts, irreversible frames at every level count, and frames
        whose two weighted slopes sit at a bin edge so that an error of one
-       changes the kept passes. It checks each frame's CLIP against the clip
+       changes the kept passes. A budget sweep with one to four layers gives
+       every block seven short passes and then long ones, so that cuts fall
+       where Lblock must rise, and frames of several tiles are coded to 1.5
+       times their budget. Apart from the model, it builds each frame's
+       packets from the kept counts seen and checks that the codestream stays
+       within the final bytes and the budget, and that every block keeps a
+       whole number of its groups. It checks each frame's CLIP against the clip
        events of its channel and frame context (several sources at once,
        coder-overflow events that must not set it, contexts reused), and the
        error flag on every block from a failed second record read on. It

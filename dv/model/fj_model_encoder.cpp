@@ -385,6 +385,8 @@ EncodedFrame encode_frame(const std::vector<Plane>& planes, const EncoderConfig&
       rate.tree_levels = layout.tree_levels;
       rate.first_of_precinct = layout.first_of_precinct;
       rate.weight = weight;
+      for (int l = 0; l < kMaxLayers; ++l)
+        rate.layer_passes[static_cast<size_t>(l)] = static_cast<int>(decision.layer_passes[static_cast<size_t>(l)]);
       for (const fj_model::CodedPass& pass : block.coded.passes) {
         rate.passes.push_back(RatePass{static_cast<uint32_t>(pass.length), pass.distortion, pass.plane});
         coded_pass_bytes += pass.length;

@@ -1,6 +1,7 @@
 // Frame allotment and trimming to the budget
 #pragma once
 
+#include <array>
 #include <cstdint>
 #include <vector>
 
@@ -46,6 +47,7 @@ struct RateBlock {
   int tree_levels = 0;  // of its precinct band's tag trees
   bool first_of_precinct = false;
   int64_t weight = 0;            // W of the block's subband
+  std::array<int, 4> layer_passes{};  // cumulative selected passes of layers 0 to 3 (record bytes 4 to 7)
   std::vector<RatePass> passes;  // every coded pass, in order
 };
 

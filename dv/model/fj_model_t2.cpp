@@ -415,8 +415,13 @@ int first_layer(const PacketBlock& block, int layers) {
 
 }  // namespace
 
-std::vector<uint8_t> encode_tile_packets(const TileLayout& layout, const std::vector<PacketBlock>& blocks, int layers,
-                                         Progression order, std::vector<PacketInfo>* packets) {
+namespace {
+
+// Every packet of the tile; bodies are appended only when copy_bodies is set, and body_bytes
+// counts them either way
+std::vector<uint8_t> build_tile_packets(const TileLayout& layout, const std::vector<PacketBlock>& blocks, int layers,
+                                        Progression order, std::vector<PacketInfo>* packets, bool copy_bodies,
+                                        int64_t* body_bytes) {
   if (blocks.size() != layout.blocks.size()) throw std::invalid_argument("block count does not match the layout");
   if (layers < 1 || layers > kMaxLayers) throw std::invalid_argument("layer count");
 
@@ -494,7 +499,8 @@ std::vector<uint8_t> encode_tile_packets(const TileLayout& layout, const std::ve
           for (int k = state.passes_sent; k < state.passes_sent + passes; ++k) {
             const fj_model::CodedPass& pass = (*block.passes)[static_cast<size_t>(k)];
             header.bits(static_cast<uint32_t>(pass.length), state.lblock);
-            body.insert(body.end(), pass.bytes.begin(), pass.bytes.begin() + pass.length);
+            if (copy_bodies) body.insert(body.end(), pass.bytes.begin(), pass.bytes.begin() + pass.length);
+            *body_bytes += pass.length;
           }
           state.passes_sent += passes;
           info.included.push_back(index);
@@ -510,6 +516,21 @@ std::vector<uint8_t> encode_tile_packets(const TileLayout& layout, const std::ve
     if (packets) packets->push_back(info);
   }
   return out;
+}
+
+}  // namespace
+
+std::vector<uint8_t> encode_tile_packets(const TileLayout& layout, const std::vector<PacketBlock>& blocks, int layers,
+                                         Progression order, std::vector<PacketInfo>* packets) {
+  int64_t body_bytes = 0;
+  return build_tile_packets(layout, blocks, layers, order, packets, true, &body_bytes);
+}
+
+int64_t tile_packet_bytes(const TileLayout& layout, const std::vector<PacketBlock>& blocks, int layers,
+                          Progression order) {
+  int64_t body_bytes = 0;
+  const std::vector<uint8_t> headers = build_tile_packets(layout, blocks, layers, order, nullptr, false, &body_bytes);
+  return static_cast<int64_t>(headers.size()) + body_bytes;
 }
 
 bool decode_tile_packets(const TileLayout& layout, const uint8_t* data, size_t size, int layers, Progression order,

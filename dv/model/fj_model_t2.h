@@ -156,6 +156,10 @@ struct PacketInfo {
 std::vector<uint8_t> encode_tile_packets(const TileLayout& layout, const std::vector<PacketBlock>& blocks, int layers,
                                          Progression order, std::vector<PacketInfo>* packets);
 
+// Bytes of those packets, headers and bodies, without copying the bodies; a pass needs only its length
+int64_t tile_packet_bytes(const TileLayout& layout, const std::vector<PacketBlock>& blocks, int layers,
+                          Progression order);
+
 // Packet sequence of the progression order, as (layer, precinct) pairs
 std::vector<std::pair<int, int64_t>> packet_sequence(const TileLayout& layout, int layers, Progression order);
 

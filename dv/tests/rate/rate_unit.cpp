@@ -60,7 +60,9 @@ struct Shape {
 // Pass style of the random records
 // Every coded pass has at least one byte, so no record holds a zero length
 // kTie leaves two one-pass blocks whose weighted slopes sit at a bin edge (see make_tie)
-enum class Fill { kFull, kNoKeptEnd, kEmpty, kShortLength, kTie };
+// kLblock gives every block seven short passes and then long ones (15, 20 and 130 bytes first),
+// with slopes falling along the block, so a cut after the short passes leaves Lblock at 3
+enum class Fill { kFull, kNoKeptEnd, kEmpty, kShortLength, kTie, kLblock };
 
 struct Frame {
   Shape shape;
@@ -77,12 +79,19 @@ struct Frame {
   bool clip = false;           // the front end clipped a coefficient of the frame
   unsigned clip_events = 0;    // clip events still to send before the frame is offered
   int64_t tile_parts = 0;
+  int64_t packets = 0;
   int64_t fixed_bytes = 0;
+  // budget at this fraction from the empty cost to the full cost, or the full cost over this ratio
+  double cost_fraction = -1;
+  double over_budget = 0;
   std::vector<model::RateBlock> blocks;  // passes cut at the first clear kept bit
+  std::vector<model::TileLayout> layouts;
+  std::vector<size_t> tile_first;        // index of each tile's first block
   std::vector<uint32_t> tile_of;
   std::vector<uint32_t> index_of;
   std::vector<bool> tile_last;
   std::vector<uint32_t> record_addr;
+  std::vector<bool> block_overflow;
   uint64_t coded_bytes = 0;
   bool overflow = false;
   model::RateResult result;
@@ -90,6 +99,7 @@ struct Frame {
   // progress
   bool decided = false;
   size_t keeps = 0;
+  std::vector<int> seen_kept;
   bool fed_back = false;
   bool completed = false;
   bool completion_axi = false;  // the output unit completes the frame with AXI
@@ -186,6 +196,8 @@ bool make_tie(Frame& f, Rng& rng, fj::AxiMem& memory, int layers) {
     model::RateBlock& block_b = f.blocks[b];
     block_a.passes = {pass_a};
     block_b.passes = {pass_b};
+    block_a.layer_passes = {};
+    block_b.layer_passes = {};
     int64_t empty = 0;
     for (const model::RateBlock& block : f.blocks) empty += model::empty_block_units(block, layers);
     const int64_t target = std::max(group_a.cost, group_b.cost) + std::min(group_a.cost, group_b.cost) / 2;
@@ -203,7 +215,8 @@ bool make_tie(Frame& f, Rng& rng, fj::AxiMem& memory, int layers) {
       const model::RatePass& pass = f.blocks[k].passes[0];
       std::vector<uint8_t> record(kRecordBytes - 64, 0);
       put32(record, 0, 1u | static_cast<uint32_t>(pass.plane + 1) << 6 |
-                           static_cast<uint32_t>(f.blocks[k].zero_planes & 31) << 11 | 1u << 31);
+                           static_cast<uint32_t>(f.blocks[k].zero_planes & 31) << 11 |
+                           (f.block_overflow[k] ? 1u << 30 : 0) | 1u << 31);
       put32(record, 8, f.index_of[k] | f.tile_of[k] << 16);
       put32(record, 80, pass.length | 1u << 16 | static_cast<uint32_t>(pass.plane) << 17);
       put32(record, 84, static_cast<uint32_t>(static_cast<int32_t>(pass.distortion)));
@@ -215,6 +228,58 @@ bool make_tie(Frame& f, Rng& rng, fj::AxiMem& memory, int layers) {
     return true;
   }
   return false;
+}
+
+// Cumulative selected passes of each layer, whole planes from the top, never above the coded
+// count, and the last configured layer's count repeated above it
+std::array<int, 4> layer_counts(Rng& rng, unsigned count, unsigned layers) {
+  std::array<int, 4> counts{};
+  const int planes = static_cast<int>((count + 2) / 3);
+  int taken = 0;
+  for (unsigned l = 0; l < 4; ++l) {
+    if (l < layers) taken = std::min(planes, taken + static_cast<int>(rng.below(static_cast<uint64_t>(planes) + 1)) / 2);
+    if (l + 1 == layers && rng.chance(0.3)) taken = std::max(taken, planes - 1);
+    counts[l] = std::min(static_cast<int>(count), taken == 0 ? 0 : 3 * taken - 2);
+  }
+  return counts;
+}
+
+// Lengths of the long passes of a kLblock block after its seven short ones
+uint32_t lblock_length(Rng& rng, unsigned k) {
+  static const uint32_t kFirst[] = {15, 20, 130};
+  if (k < 7) return 1 + static_cast<uint32_t>(rng.below(7));
+  if (k < 10) return kFirst[k - 7];
+  return 8 + static_cast<uint32_t>(rng.below(600));
+}
+
+// Codestream bytes of the frame with each block keeping the given passes, from the packet
+// model: layer l sends the smaller of its selected count and the kept count, the last layer
+// the kept count
+int64_t codestream_bytes(const Frame& f, const std::vector<int>& kept) {
+  int64_t packet_bytes = 0;
+  for (size_t t = 0; t < f.layouts.size(); ++t) {
+    const size_t first = f.tile_first[t];
+    const size_t count = f.layouts[t].blocks.size();
+    std::vector<std::vector<fj_model::CodedPass>> passes(count);
+    std::vector<model::PacketBlock> blocks(count);
+    for (size_t b = 0; b < count; ++b) {
+      const model::RateBlock& block = f.blocks[first + b];
+      for (const model::RatePass& pass : block.passes) {
+        fj_model::CodedPass coded;
+        coded.length = static_cast<int>(pass.length);
+        passes[b].push_back(coded);
+      }
+      blocks[b].zero_planes = block.zero_planes;
+      for (unsigned l = 0; l < model::kMaxLayers; ++l) {
+        const bool last = l + 1 >= f.shape.layers;
+        blocks[b].layer_passes[l] = last ? kept[first + b] : std::min(block.layer_passes[l], kept[first + b]);
+      }
+      blocks[b].passes = &passes[b];
+    }
+    packet_bytes += model::tile_packet_bytes(f.layouts[t], blocks, static_cast<int>(f.shape.layers),
+                                             static_cast<model::Progression>(f.shape.order));
+  }
+  return f.fixed_bytes - f.packets + packet_bytes;
 }
 
 // Blocks, records and the expected result of one frame
@@ -247,6 +312,8 @@ void build_frame(Frame& f, Rng& rng, fj::AxiMem& memory, Fill fill, uint32_t bud
     const model::TileGeometry geometry = model::tile_geometry(image, coding, t);
     const model::TileLayout layout = model::tile_layout(image, geometry, coding.block_log2, exponents);
     packets += static_cast<int64_t>(layout.precincts.size()) * params.layers;
+    f.layouts.push_back(layout);
+    f.tile_first.push_back(f.blocks.size());
     tile_parts += model::tile_part_count(layout, params.layers, params.order, params.tile_parts);
     for (size_t b = 0; b < layout.blocks.size(); ++b) {
       model::RateBlock block;
@@ -256,10 +323,12 @@ void build_frame(Frame& f, Rng& rng, fj::AxiMem& memory, Fill fill, uint32_t bud
       block.weight = model::subband_weight(f.shape.filter97, params.levels, layout.blocks[b].resolution,
                                            static_cast<int>(layout.blocks[b].band), f.shape.steps[subband]);
       block.zero_planes = static_cast<int>(rng.below(20));
-      const unsigned planes = fill == Fill::kEmpty && rng.chance(0.7) ? 0 : static_cast<unsigned>(rng.below(17));
+      unsigned planes = fill == Fill::kEmpty && rng.chance(0.7) ? 0 : static_cast<unsigned>(rng.below(17));
+      if (fill == Fill::kLblock) planes = 4 + static_cast<unsigned>(rng.below(5));
       unsigned count = planes == 0 ? 0 : 3 * planes - 2;
-      if (rng.chance(0.1)) count = static_cast<unsigned>(rng.below(47));
+      if (rng.chance(0.1) && fill != Fill::kLblock) count = static_cast<unsigned>(rng.below(47));
       if (fill == Fill::kTie) count = 0;
+      block.layer_passes = layer_counts(rng, count, f.shape.layers);
       unsigned kept_end = count;
       if ((fill == Fill::kNoKeptEnd || rng.chance(0.05)) && count > 0) kept_end = static_cast<unsigned>(rng.below(count));
       const bool overflow = rng.chance(0.03);
@@ -267,6 +336,9 @@ void build_frame(Frame& f, Rng& rng, fj::AxiMem& memory, Fill fill, uint32_t bud
 
       std::vector<uint8_t> record(kRecordBytes - 64, 0);
       put32(record, 0, count | (planes & 31) << 6 | (block.zero_planes & 31) << 11 | (overflow ? 1u << 30 : 0) | 1u << 31);
+      uint32_t layer_word = 0;
+      for (unsigned l = 0; l < 4; ++l) layer_word |= static_cast<uint32_t>(block.layer_passes[l]) << (8 * l);
+      put32(record, 4, layer_word);
       put32(record, 8, static_cast<uint32_t>(b) | static_cast<uint32_t>(t) << 16);
       int top = static_cast<int>(planes) - 1;
       const double scale = std::exp2(rng.below(8));
@@ -275,11 +347,18 @@ void build_frame(Frame& f, Rng& rng, fj::AxiMem& memory, Fill fill, uint32_t bud
         const unsigned type = k == 0 ? 0 : (k - 1) % 3 == 0 ? 1 : (k - 1) % 3 == 1 ? 2 : 0;
         uint32_t length = 1 + static_cast<uint32_t>(rng.below(rng.chance(0.2) ? 60000 : 300) * scale / 16);
         if (fill == Fill::kShortLength && rng.chance(0.3)) length = 1 + static_cast<uint32_t>(rng.below(3));
+        if (fill == Fill::kLblock) length = lblock_length(rng, k);
         length = std::min<uint32_t>(length, 65535);
         int64_t s = static_cast<int64_t>(rng.below(1 << 22)) - (rng.chance(0.15) ? (1 << 21) : 0);
         if (rng.chance(0.05)) s = -static_cast<int64_t>(rng.below(1 << 23));
         if (rng.chance(0.05)) s = (1 << 23) - 1;
         if (rng.chance(0.05)) s = 0;
+        if (fill == Fill::kLblock) {
+          // distortion per byte falls by about a fifth a pass; S counts in 4^p
+          const int lowest = std::max(0, top - static_cast<int>((count + 1) / 3));
+          const double per_byte = std::ldexp(0.8 + 0.4 * static_cast<double>(rng.below(100)) / 100, 16) * std::pow(0.8, k);
+          s = std::max<int64_t>(1, std::llround(length * per_byte / std::ldexp(1.0, 2 * (plane - lowest))));
+        }
         const bool kept = k < kept_end;
         put32(record, 80 + 8 * k, length | (kept ? 1u << 16 : 0) | static_cast<uint32_t>(plane) << 17 | type << 22);
         put32(record, 84 + 8 * k, static_cast<uint32_t>(static_cast<int32_t>(s)));
@@ -293,10 +372,12 @@ void build_frame(Frame& f, Rng& rng, fj::AxiMem& memory, Fill fill, uint32_t bud
       f.index_of.push_back(static_cast<uint32_t>(b));
       f.tile_last.push_back(b + 1 == layout.blocks.size());
       f.record_addr.push_back(address);
+      f.block_overflow.push_back(overflow);
     }
     tile_base += per_block * static_cast<uint32_t>(layout.blocks.size());
   }
   f.tile_parts = tile_parts;
+  f.packets = packets;
   f.fixed_bytes = model::fixed_cost_bytes(params, tile_parts, packets);
   if (fill == Fill::kTie && make_tie(f, rng, memory, params.layers)) {
     budget_from_cost = false;
@@ -309,7 +390,10 @@ void build_frame(Frame& f, Rng& rng, fj::AxiMem& memory, Fill fill, uint32_t bud
     }
     const int64_t total = f.fixed_bytes + (full + empty + 6) / 7;
     const int64_t low = f.fixed_bytes - 20;
-    const int64_t pick = low + static_cast<int64_t>(rng.below(static_cast<uint64_t>(std::max<int64_t>(1, total + 10 - low))));
+    int64_t pick = low + static_cast<int64_t>(rng.below(static_cast<uint64_t>(std::max<int64_t>(1, total + 10 - low))));
+    if (f.cost_fraction >= 0)
+      pick = f.fixed_bytes + static_cast<int64_t>((static_cast<double>(empty) + f.cost_fraction * full) / 7);
+    if (f.over_budget > 0) pick = static_cast<int64_t>(static_cast<double>(total) / f.over_budget);
     f.config.set_budget(static_cast<uint32_t>(std::max<int64_t>(0, pick)));
   }
   f.result = model::allot_frame(f.blocks, f.config.budget(), f.fixed_bytes, params.layers);
@@ -568,6 +652,8 @@ class Bench : public fj::Agent {
     checker_.check(top_.keep_error == error, "frame seq %u block %zu: error %u, expected %u", f->sequence, b,
                    top_.keep_error, error);
     const int expected = f->late_error && b >= f->late_block ? 0 : f->result.kept[b];
+    f->seen_kept[b] = static_cast<int>(top_.keep_kept);
+    if (f->keeps == f->blocks.size()) check_codestream(*f);
     checker_.check(top_.keep_kept == static_cast<unsigned>(expected),
                    "frame seq %u block %zu (tile %u block %u, %zu passes): kept %u, expected %d", f->sequence, b,
                    f->tile_of[b], f->index_of[b], f->blocks[b].passes.size(), top_.keep_kept, expected);
@@ -587,6 +673,34 @@ class Bench : public fj::Agent {
     }
   }
   int reported_ = 0;
+
+ public:
+  uint64_t streams_checked = 0;
+
+ private:
+  // Invariants of the kept counts seen, apart from the model: every block keeps a prefix of its
+  // passes, ending where one of its groups ends, and the codestream that the packet model builds
+  // from them stays within the final bytes reported and within the budget
+  void check_codestream(const Frame& f) {
+    for (size_t b = 0; b < f.blocks.size(); ++b) {
+      const int kept = f.seen_kept[b];
+      bool at_end = kept == 0;
+      for (const model::RateGroup& g : model::hull_groups(f.blocks[b], static_cast<int>(f.shape.layers), 0))
+        at_end = at_end || g.end_pass == kept;
+      checker_.check(kept <= static_cast<int>(f.blocks[b].passes.size()) && at_end,
+                     "frame seq %u block %zu: kept %d of %zu passes is not a whole number of groups", f.sequence, b,
+                     kept, f.blocks[b].passes.size());
+    }
+    const int64_t bytes = codestream_bytes(f, f.seen_kept);
+    const int64_t final_bytes = f.fixed_bytes + (f.result.empty_units + f.result.used + 6) / 7;
+    checker_.check(bytes <= static_cast<int64_t>(f.config.budget()),
+                   "frame seq %u: codestream of %" PRId64 " bytes over its budget of %u", f.sequence, bytes,
+                   f.config.budget());
+    if (!f.late_error)
+      checker_.check(bytes <= final_bytes, "frame seq %u: codestream of %" PRId64 " bytes above the final bytes %" PRId64,
+                     f.sequence, bytes, final_bytes);
+    ++streams_checked;
+  }
 
   void on_feedback() {
     Frame* f = nullptr;
@@ -648,6 +762,9 @@ struct Harness {
   uint32_t sequence = 0;
   uint64_t blocks_decided = 0;
   uint64_t cycles_deciding = 0;
+  // budget of the next frame, from its costs (see Frame)
+  double next_fraction = -1;
+  double next_over = 0;
 
   Frame* frame(const Shape& shape, Fill fill, uint32_t budget, bool from_cost, bool poisoned = false,
                bool read_error = false) {
@@ -669,9 +786,20 @@ struct Harness {
     f->coded_base = next_base;
     f->poisoned = poisoned;
     f->read_error = read_error;
+    f->cost_fraction = next_fraction;
+    f->over_budget = next_over;
+    next_fraction = -1;
+    next_over = 0;
     f->clip = rng.chance(0.4);
     f->clip_events = f->clip ? 1 + static_cast<unsigned>(rng.below(4)) : 0;
     build_frame(*f, rng, memory, fill, budget, from_cost);
+    f->seen_kept.assign(f->blocks.size(), 0);
+    if (f->status == kStatusOk) {
+      const int64_t bytes = codestream_bytes(*f, f->result.kept);
+      sim.check(bytes <= static_cast<int64_t>(f->config.budget()),
+                "model: frame seq %u codes %" PRId64 " bytes over its budget of %u", f->sequence, bytes,
+                f->config.budget());
+    }
     next_base += static_cast<uint32_t>(f->blocks.size()) * 12800 + 4096;
     if (next_base > 0x30000000) next_base = 0x100000;
     if (read_error && !f->blocks.empty()) {
@@ -862,6 +990,40 @@ int main(int argc, char** argv) {
     for (int i = 0; i < 8; ++i) h.frame(shape, Fill::kFull, 0, true);
     if (!h.run("budget sweep")) return sim.finish();
   }
+
+  // Short passes and then long ones, one to four layers, budgets from the empty cost to the full
+  // cost, so cuts fall where the long passes raise Lblock
+  for (unsigned layers = 1; layers <= 4; ++layers) {
+    Shape shape;
+    shape.width = 64 + static_cast<unsigned>(h.rng.below(64));
+    shape.height = 48 + static_cast<unsigned>(h.rng.below(32));
+    shape.tile_width = shape.width;
+    shape.tile_height = shape.height;
+    shape.levels = 2;
+    shape.block32 = true;
+    shape.layers = layers;
+    shape.order = static_cast<unsigned>(h.rng.below(5));
+    constexpr int kSweep = 6;
+    for (int i = 0; i < kSweep; ++i) {
+      h.next_fraction = 0.1 + 0.8 * (i + 0.05 * static_cast<double>(h.rng.below(20))) / kSweep;
+      h.frame(shape, Fill::kLblock, 0, true);
+    }
+    if (!h.run("Lblock sweep")) return sim.finish();
+  }
+
+  // Frames of several tiles whose passes cost 1.5 times the budget
+  for (int i = 0; i < 3; ++i) {
+    Shape shape;
+    do {
+      shape = random_shape(h.rng, false);
+      shape.tile_width = std::max({16u, shape.image_x - shape.tile_x + 1, (shape.width + shape.image_x - shape.tile_x + 1) / 2});
+      shape.tile_height = std::max({16u, shape.image_y - shape.tile_y + 1, (shape.height + shape.image_y - shape.tile_y + 1) / 2});
+    } while (block_count(shape) > 1500);
+    h.next_over = 1.5;
+    Frame* f = h.frame(shape, Fill::kFull, 0, true);
+    std::printf("rate: %u tiles, %zu blocks, budget %u bytes\n", f->tiles, f->blocks.size(), f->config.budget());
+  }
+  if (!h.run("tiles at 1.5 times the budget")) return sim.finish();
 
   // Random shapes: tiles, block sizes, levels, precincts, empty blocks, early kept ends
   const Fill fills[] = {Fill::kFull, Fill::kNoKeptEnd, Fill::kEmpty, Fill::kShortLength};

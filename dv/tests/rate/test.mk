@@ -1,5 +1,5 @@
 # fj_rate on fj_mem against the allotment model: decisions with subband weights and tile-parts, kept passes,
-# feedback after completions, errors and resets.
+# feedback after completions, errors and resets, and the size of the codestream that the kept passes make.
 # rate_short runs the short case alone (+short=1) in every simulator.
 RATE_UNIT_CPP := dv/tests/rate/rate_unit.cpp dv/harness/axi_mem.cpp dv/model/fj_model_rate.cpp \
   dv/model/fj_model_frame.cpp dv/model/fj_model_t2.cpp dv/model/fj_model_codestream.cpp \

@@ -10,6 +10,7 @@
 #include <cstdlib>
 #include <cstring>
 #include <exception>
+#include <map>
 #include <string>
 #include <vector>
 
@@ -31,6 +32,17 @@ constexpr unsigned kStreamFrames = 8;
 constexpr unsigned kSettleFrames = 4;
 
 int errors = 0;
+
+// Means of the figures over every frame run, by ratio
+struct Summary {
+  std::map<double, double> gap;
+  std::map<double, unsigned> gap_frames;
+  double fill = 0;  // at 10:1, over frames with more to code than their budget
+  unsigned fill_frames = 0;
+  double lowest_fill = 2;
+  std::string lowest;
+};
+Summary summary;
 
 void error(const std::string& text) {
   ++errors;
@@ -119,6 +131,16 @@ void model_figures(const model::Frame& frame, LossyCase lossy, const std::vector
     std::printf("model quality %s: mean PSNR %.3f dB below the post-compression optimum\n", lossy.label().c_str(),
                 gap / counted);
     std::fflush(stdout);
+    summary.gap[ratio] += gap / counted;
+    summary.gap_frames[ratio]++;
+    if (ratio == 10 && !whole) {
+      summary.fill += fill / counted;
+      summary.fill_frames++;
+      if (fill / counted < summary.lowest_fill) {
+        summary.lowest_fill = fill / counted;
+        summary.lowest = lossy.label();
+      }
+    }
   }
 }
 
@@ -127,6 +149,17 @@ void model_figures(const std::string& folder, const std::vector<std::string>& na
     const model::Frame frame = model::load_test_frame(folder, name);
     model_figures(frame, {name, fj::lossy::figure_kind(frame), 5, false, Steps::kFine, 0, 1}, {4, 10, 20});
   }
+}
+
+void print_summary() {
+  if (summary.fill_frames > 0)
+    std::printf("model figures: mean fill %.2f%% of budget at 10:1 over %u frames with more to code than their budget, "
+                "lowest %.2f%% (%s)\n",
+                100 * summary.fill / summary.fill_frames, summary.fill_frames, 100 * summary.lowest_fill,
+                summary.lowest.c_str());
+  for (const auto& [ratio, gap] : summary.gap)
+    std::printf("model figures: mean PSNR %.3f dB below the post-compression optimum at %g:1 over %u frames\n",
+                gap / summary.gap_frames[ratio], ratio, summary.gap_frames[ratio]);
 }
 
 }  // namespace
@@ -149,8 +182,8 @@ int main(int argc, char** argv) {
 
   try {
     // every case of the top-level matrix, and the identity and clipping steps; the large figures
-    // run alone
-    const bool large_only = figures == "large";
+    // and those of the whole test set run alone
+    const bool large_only = figures == "large" || figures == "all";
     unsigned compared = 0;
     unsigned saturating = 0;
     for (const LossyCase& lossy : large_only ? std::vector<LossyCase>{} : fj::lossy::lossy_matrix(folder)) {
@@ -197,11 +230,15 @@ int main(int argc, char** argv) {
     // +figures=large (frames of 352x288 and 512x288)
     if (figures == "1") {
       model_figures(folder, fj::lossy::figure_frames());
+      print_summary();
       const model::Frame tiles =
           fj::lossy::noise_beside_flat(model::load_test_frame(folder, "noise_352x288_gray12"), 256, 128);
       model_figures(tiles, {tiles.name, Kind::kGray, 5, false, Steps::kFine, 0, 1, 0, 0, 128, 128}, {10});
     }
-    if (figures == "large") model_figures(folder, fj::lossy::large_figure_frames());
+    if (figures == "large" || figures == "all") {
+      model_figures(folder, figures == "all" ? model::list_test_frames(folder) : fj::lossy::large_figure_frames());
+      print_summary();
+    }
     std::printf("%u codestreams compared\n", compared);
   } catch (const std::exception& problem) {
     error(std::string("exception: ") + problem.what());

@@ -128,7 +128,8 @@ top_lossy_short_ARGS     := $(TOP_LOSSY_ARGS)
 
 # The model's own irreversible codestreams: ffmpeg within 0.1 dB of the model's reconstruction on
 # every case of the matrix. RUN_ARGS=+figures=1 adds the fill and quality figures of the model alone
-# on the small figure frames, and RUN_ARGS=+figures=large runs those of the large frames alone.
+# on the small figure frames, RUN_ARGS=+figures=large runs those of the large frames alone, and
+# RUN_ARGS=+figures=all those of every frame of the test set alone.
 MODEL_TESTS += top_lossy_model
 top_lossy_model_CPP   := dv/tests/top/lossy_model.cpp dv/tests/top/lossy_cases.cpp dv/gen/ffdecode.cpp $(TOP_MODEL_CPP)
 top_lossy_model_SEEDS := 1
