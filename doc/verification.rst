@@ -159,19 +159,21 @@ Tests
      - fj_rate on fj_mem, with block records written from the model: every
        frame decision, kept count per block, coded and final size against the
        model's allotment and trimming, on random geometries, a budget sweep,
-       poisoned frames and read errors in either record read, random orders
+       poisoned frames and read errors in any record read, random orders
        and tile-parts, irreversible frames at every level count, and frames
        whose two weighted slopes sit at a bin edge so that an error of one
        changes the kept passes. A budget sweep with one to four layers gives
        every block seven short passes and then long ones, so that cuts fall
-       where Lblock must rise, and frames of several tiles are coded to 1.5
+       where Lblock must rise (every other frame at a budget where the second
+       fill adds such a pass), and frames of several tiles are coded to 1.5
        times their budget. Apart from the model, it builds each frame's
        packets from the kept counts seen and checks that the codestream stays
        within the final bytes and the budget, and that every block keeps a
        whole number of its groups. It checks each frame's CLIP against the clip
        events of its channel and frame context (several sources at once,
        coder-overflow events that must not set it, contexts reused), and the
-       error flag on every block from a failed second record read on. It
+       error flag on every block from a failed record read after the decision
+       on, or on every block of a trimmed frame whose first such read fails. It
        prints the cycles per block.
    * - ``t2_unit``
      - fj_t2 on fj_mem, with records and coded passes written from the model:
@@ -273,12 +275,19 @@ Tests
        one packet by parsing the codestream. Rate control is checked from its
        outcome on 20,000 random frames per seed and on every encoded frame:
        the cut bin, which groups are kept above and below it, and that the
-       group where each block stops did not fit. Directed cases cover the
-       skip rule of the cut-bin visit, lowest-plane selection across a plane
+       group where each block stops did not fit; that the second fill only
+       extends blocks not stopped in the cut bin, and that the kept units are
+       the exact cost of what every block keeps. Directed cases cover the
+       skip rule of the cut-bin visit, the specification's example of a
+       trimmed frame, lowest-plane selection across a plane
        with ``d[p]`` below 1, and the threshold update with its two-frame lag,
        saturation and load. ``codestream_selftest`` spreads blocks over four
        layers with tile-parts, small precincts, every order, 4:2:2, RCT and
-       gray, odd origins and several tiles.
+       gray, odd origins and several tiles. ``top_lossy_model`` prints the
+       model's fill and quality figures on runs of one frame with
+       ``+figures=1`` (the small figure frames and a noise tile beside a flat
+       tile), ``+figures=large`` (352 x 288 and 512 x 288 frames) and
+       ``+figures=all`` (every frame of the test set), each with its means.
 
 Runs in CI
 ----------

@@ -106,9 +106,9 @@ bool split_codestream(const std::vector<uint8_t>& stream, std::vector<SplitTile>
   return true;
 }
 
-// The visit of step 3 checked from its outcome: the cut bin is where the bins from the top
-// first cost more than A, groups above it are kept and groups below it are not, and the
-// group where each block stops, if it is in the cut bin, did not fit in what was left.
+// The visit of step 3 checked from its outcome (K1 and U1): the cut bin is where the bins from
+// the top first cost more than A, groups above it are kept and groups below it are not, and
+// the group where each block stops, if it is in the cut bin, did not fit in what was left.
 // Returns true when a cut-bin group was kept after an earlier one had been skipped.
 bool check_visit(const std::vector<RateGroup>& groups, const std::vector<int>& pass_counts, const RateResult& result,
                  const std::string& where) {
@@ -132,14 +132,14 @@ bool check_visit(const std::vector<RateGroup>& groups, const std::vector<int>& p
   bool went_on = false;
   for (const RateGroup& group : groups) {
     const int bin = slope_bin(group.slope);
-    const int kept = result.kept.at(static_cast<size_t>(group.block));
+    const int kept = result.kept_first.at(static_cast<size_t>(group.block));
     const std::string which = where + ": block " + std::to_string(group.block) + " group at pass " +
                               std::to_string(group.first_pass);
     if (bin > result.cut_bin) check(group.end_pass <= kept, which + " above the cut bin is not kept");
     if (bin < result.cut_bin) check(group.first_pass >= kept, which + " below the cut bin is kept");
     if (bin != result.cut_bin) continue;
     if (group.first_pass == kept) {
-      check(result.used + group.cost > result.allotment, which + " fits in what is left but was skipped");
+      check(result.first_used + group.cost > result.allotment, which + " fits in what is left but was skipped");
       skipped = true;
     }
     if (group.end_pass <= kept) went_on = went_on || skipped;
@@ -618,11 +618,68 @@ void rate_skip_case() {
   check(result.trimmed && result.kept == std::vector<int>({0, 1, 0, 1}),
         "rate skip case: kept " + std::to_string(result.kept[0]) + " " + std::to_string(result.kept[1]) + " " +
             std::to_string(result.kept[2]) + " " + std::to_string(result.kept[3]) + ", expected 0 1 0 1");
-  check(result.used == small && result.used <= result.allotment,
-        "rate skip case: U " + std::to_string(result.used) + ", expected " + std::to_string(small));
+  check(result.first_used == small, "rate skip case: U1 " + std::to_string(result.first_used) + ", expected " +
+                                         std::to_string(small));
   std::vector<RateGroup> all;
   for (const auto& block_groups : groups) all.insert(all.end(), block_groups.begin(), block_groups.end());
   check(check_visit(all, {1, 1, 2, 1}, result, "rate skip case"), "rate skip case: the visit did not go on");
+}
+
+// The example of a trimmed frame in the specification: two blocks of one layer whose groups
+// are placed in bins 900 to 550 and an allotment of 255 units. Block 0 is stopped in the cut bin
+// and stays out of the second histogram, and block 1's last group, the second cut bin, fits once
+// block 0's refund is in.
+void rate_example_case() {
+  const int layers = 1;
+  std::vector<RateBlock> blocks(2);
+  for (RateBlock& block : blocks) {
+    block.zero_planes = 2;
+    block.tree_levels = 1;
+  }
+  for (uint32_t length : {5, 6, 3, 40}) blocks[0].passes.push_back(RatePass{length, 1, 0});
+  for (uint32_t length : {4, 9, 3}) blocks[1].passes.push_back(RatePass{length, 1, 0});
+
+  // block, first pass, end pass, bin, cost in the table, X at the group end
+  const int64_t table[6][6] = {{0, 0, 2, 900, 98, 89}, {0, 2, 3, 700, 29, 115}, {0, 3, 4, 600, 286, 413},
+                               {1, 0, 1, 900, 38, 36}, {1, 1, 2, 650, 68, 106}, {1, 2, 3, 550, 27, 133}};
+  RateResult result;
+  result.allotment = 255;
+  for (const auto& row : table) {
+    const RateBlock& block = blocks[static_cast<size_t>(row[0])];
+    const std::vector<int64_t> header = pass_header_units(block, layers);
+    RateGroup group;
+    group.block = row[0];
+    group.first_pass = static_cast<int>(row[1]);
+    group.end_pass = static_cast<int>(row[2]);
+    group.slope = static_cast<int>(row[3]) * 32 + kLowestSlope;
+    for (int k = group.first_pass; k < group.end_pass; ++k)
+      group.cost += kUnitsPerByte * block.passes[static_cast<size_t>(k)].length + header[static_cast<size_t>(k)];
+    const int64_t exact = exact_block_units(block, group.end_pass, layers);
+    check(group.cost == row[4] && exact == row[5], "rate example: block " + std::to_string(row[0]) + " group at pass " +
+                                                      std::to_string(row[1]) + " costs " + std::to_string(group.cost) +
+                                                      " with X " + std::to_string(exact) + ", expected " +
+                                                      std::to_string(row[4]) + " and " + std::to_string(row[5]));
+    result.groups.push_back(group);
+    result.full_cost += group.cost;
+  }
+  check(result.full_cost == 546, "rate example: C is " + std::to_string(result.full_cost) + ", expected 546");
+
+  fill_frame(blocks, layers, result);
+  check(result.trimmed && result.cut_bin == 600 && result.first_used == 233 &&
+            result.kept_first == std::vector<int>({3, 2}),
+        "rate example: cut bin " + std::to_string(result.cut_bin) + ", U1 " + std::to_string(result.first_used) +
+            ", K1 " + std::to_string(result.kept_first.at(0)) + " " + std::to_string(result.kept_first.at(1)) +
+            ", expected 600, 233, 3 2");
+  check(result.second_cut && result.second_cut_bin == 550 && result.kept == std::vector<int>({3, 3}) &&
+            result.used == 248,
+        "rate example: second cut bin " + std::to_string(result.second_cut_bin) + ", kept " +
+            std::to_string(result.kept.at(0)) + " " + std::to_string(result.kept.at(1)) + ", U " +
+            std::to_string(result.used) + ", expected 550, 3 3, 248");
+
+  // block 0's last group charges 298 units, 12 more than its cost, as its 40-byte pass takes
+  // Lblock from 3 to 6
+  check(exact_block_units(blocks[0], 4, layers) - exact_block_units(blocks[0], 3, layers) == 298,
+        "rate example: block 0's last group does not charge 298 units");
 }
 
 // Pass selection of a block whose middle plane has d[p] below 1: a layer takes the planes
@@ -782,11 +839,16 @@ void tile_limit_case() {
             " columns and " + std::to_string(narrow_count.blocks) + " blocks, " + check_config(narrow));
 }
 
-// allot_frame on random blocks: every block keeps a whole number of groups, and the kept
-// groups cost exactly the units counted, never more than the allotment
+// allot_frame on random blocks: every block keeps a whole number of groups, the cut-bin fill's
+// groups cost exactly U1, the second fill only extends it, and the kept units are the exact
+// cost of what every block keeps, never more than the allotment
 void rate_probe(std::mt19937_64& rng, int frames) {
   int went_on = 0;
+  int extended = 0;
+  int lblock_raised = 0;
   auto draw = [&](int64_t low, int64_t high) { return std::uniform_int_distribution<int64_t>(low, high)(rng); };
+  std::mt19937_64 layer_rng = rng;
+  layer_rng.discard(1000003);
   for (int f = 0; f < frames; ++f) {
     std::vector<RateBlock> blocks(static_cast<size_t>(draw(1, 6)));
     for (RateBlock& block : blocks) {
@@ -798,6 +860,12 @@ void rate_probe(std::mt19937_64& rng, int frames) {
         const int plane = planes - 1 - (k + 2) / 3;
         block.passes.push_back(RatePass{static_cast<uint32_t>(draw(0, 400)), draw(-50, 20000), plane});
       }
+      // layer counts from a generator of their own, so the cases after the probe draw as before
+      int selected = 0;
+      for (int& count : block.layer_passes) {
+        selected = std::min(static_cast<int>(block.passes.size()), selected + static_cast<int>(layer_rng() % 5));
+        count = selected;
+      }
     }
     const int layers = static_cast<int>(draw(1, 4));
     int64_t full = 0;
@@ -807,31 +875,67 @@ void rate_probe(std::mt19937_64& rng, int frames) {
     const RateResult result = allot_frame(blocks, budget, 0, layers);
     if (result.budget_failed) continue;
 
-    int64_t kept_units = 0;
+    int64_t first_units = 0;
+    int64_t exact_units = 0;
     bool boundaries = true;
+    bool prefixes = true;
+    bool extends = false;
+    bool raises = false;
+    bool closed_ok = true;
     std::vector<RateGroup> groups;
     std::vector<int> pass_counts;
     for (size_t b = 0; b < blocks.size(); ++b) {
-      bool boundary = result.kept[b] == 0;
+      const int kept = result.kept[b];
+      const int first = result.trimmed ? result.kept_first[b] : kept;
+      bool boundary = kept == 0;
       for (const RateGroup& group : hull_groups(blocks[b], layers, static_cast<int64_t>(b))) {
-        if (group.end_pass <= result.kept[b]) kept_units += group.cost;
-        boundary = boundary || group.end_pass == result.kept[b];
+        if (group.end_pass <= first) first_units += group.cost;
+        boundary = boundary || group.end_pass == kept;
         groups.push_back(group);
       }
       boundaries = boundaries && boundary;
+      prefixes = prefixes && first <= kept;
+
+      // a block stopped on a skipped cut-bin group keeps K1 (design review row 15)
+      if (result.trimmed)
+        for (const RateGroup& group : hull_groups(blocks[b], layers, static_cast<int64_t>(b)))
+          if (group.first_pass == first && slope_bin(group.slope) >= result.cut_bin) closed_ok = closed_ok && kept == first;
+      exact_units += exact_block_units(blocks[b], kept, layers);
       pass_counts.push_back(static_cast<int>(blocks[b].passes.size()));
+
+      // a pass the second fill adds that needs more length bits than every pass before it
+      int bits = 3;
+      for (int k = 0; k < kept; ++k) {
+        const int needed = length_bits(blocks[b].passes[static_cast<size_t>(k)].length);
+        raises = raises || (k >= first && needed > bits);
+        bits = std::max(bits, needed);
+      }
+      extends = extends || kept > first;
     }
     const std::string where = "rate probe frame " + std::to_string(f) + " budget " + std::to_string(budget);
     check(boundaries, where + ": a block keeps part of a group");
-    check(kept_units == result.used, where + ": kept groups cost " + std::to_string(kept_units) + " units, counted " +
-                                         std::to_string(result.used));
-    check(kept_units <= result.allotment,
-          where + ": kept groups cost " + std::to_string(kept_units) + " units over the allotment " +
-              std::to_string(result.allotment));
+    if (!result.trimmed) {
+      check(first_units == result.used, where + ": untrimmed, kept groups cost " + std::to_string(first_units) +
+                                            " units, counted " + std::to_string(result.used));
+      continue;
+    }
+    check(first_units == result.first_used, where + ": the cut-bin fill's groups cost " + std::to_string(first_units) +
+                                                " units, counted " + std::to_string(result.first_used));
+    check(prefixes, where + ": the second fill takes passes away");
+    check(closed_ok, where + ": a block stopped in the cut bin takes groups after its skipped one");
+    check(exact_units == result.used, where + ": kept passes cost exactly " + std::to_string(exact_units) +
+                                          " units, counted " + std::to_string(result.used));
+    check(result.used <= result.allotment, where + ": kept passes cost " + std::to_string(result.used) +
+                                               " units over the allotment " + std::to_string(result.allotment));
     went_on += check_visit(groups, pass_counts, result, where);
+    extended += extends;
+    lblock_raised += raises;
   }
-  std::printf("rate probe: %d frames, %d where the visit kept a group after a skipped one\n", frames, went_on);
+  std::printf("rate probe: %d frames, %d where the visit kept a group after a skipped one, %d where the second fill "
+              "added passes, %d where it raised Lblock\n",
+              frames, went_on, extended, lblock_raised);
   check(went_on > 0, "rate probe: no frame kept a cut-bin group after a skipped one");
+  check(extended > 0 && lblock_raised > 0, "rate probe: the second fill never added passes or never raised Lblock");
 }
 
 struct FrameInfo {
@@ -963,6 +1067,7 @@ void run_cases(unsigned long seed, int argc, char** argv) {
     adaptation_case();
     tile_limit_case();
     rate_skip_case();
+    rate_example_case();
     rate_probe(rng, 20000);
 
     // Peak frames: all-zero blocks beside blocks at the most planes the reversible path reaches

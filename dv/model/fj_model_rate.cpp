@@ -56,6 +56,20 @@ double synthesis_energy(int levels, int resolution, Band band) {
   return energy;
 }
 
+// The cut bin of a histogram: the first bin, from the top, whose groups do not all fit in room
+// on top of the bins above it. Returns false when every bin fits; above is the cost of the bins
+// above the cut, or of every bin.
+bool find_cut(const std::map<int, int64_t, std::greater<int>>& bins, int64_t room, int* cut_bin, int64_t* above) {
+  for (const auto& [bin, cost] : bins) {
+    if (*above + cost > room) {
+      *cut_bin = bin;
+      return true;
+    }
+    *above += cost;
+  }
+  return false;
+}
+
 }  // namespace
 
 int subband_energy_log2(int levels, int resolution, int band) {
@@ -188,34 +202,57 @@ RateResult allot_frame(const std::vector<RateBlock>& blocks, int64_t budget, int
     result.groups.insert(result.groups.end(), groups.begin(), groups.end());
   }
   for (const RateGroup& group : result.groups) result.full_cost += group.cost;
+  fill_frame(blocks, layers, result);
+  return result;
+}
 
-  if (result.full_cost <= result.allotment) {
+int64_t exact_block_units(const RateBlock& block, int kept, int layers) {
+  if (kept <= 0) return 0;
+  int64_t bytes = 0;
+  for (int k = 0; k < kept; ++k) bytes += block.passes[static_cast<size_t>(k)].length;
+
+  // layer l sends up to the smaller of its cumulative count and K, the last layer up to K
+  int64_t bits = 0;
+  int lblock = 3;
+  int sent = 0;
+  for (int l = 0; l < layers; ++l) {
+    const int target = l + 1 == layers ? kept : std::min(block.layer_passes[static_cast<size_t>(l)], kept);
+    if (target <= sent) continue;
+    const int count = target - sent;
+    int longest = 0;
+    for (int k = sent; k < target; ++k) longest = std::max(longest, bit_length(block.passes[static_cast<size_t>(k)].length));
+    const int increment = std::max(0, longest - lblock);
+    lblock += increment;
+    int codeword = 0;
+    for (int k = 0; k < count; ++k) codeword += codeword_step(k);
+    bits += codeword + increment + 1 + int64_t{count} * lblock;
+    sent = target;
+  }
+  return kUnitsPerByte * bytes + block.zero_planes + block.tree_levels + bits;
+}
+
+void fill_frame(const std::vector<RateBlock>& blocks, int layers, RateResult& result) {
+  const int64_t allotment = result.allotment;
+  result.kept.assign(blocks.size(), 0);
+  if (result.full_cost <= allotment) {
     for (size_t b = 0; b < blocks.size(); ++b) result.kept[b] = static_cast<int>(blocks[b].passes.size());
     result.used = result.full_cost;
-    return result;
+    return;
   }
   result.trimmed = true;
+  std::vector<int>& kept = result.kept;
 
   // cost per slope bin, highest bin first
   std::map<int, int64_t, std::greater<int>> bins;
   for (const RateGroup& group : result.groups) bins[slope_bin(group.slope)] += group.cost;
-
-  // the cut bin is the first, from the top, whose groups do not all fit on top of the bins above it
   int64_t above = 0;
-  for (const auto& [bin, cost] : bins) {
-    if (above + cost > result.allotment) {
-      result.cut = true;
-      result.cut_bin = bin;
-      break;
-    }
-    above += cost;
-  }
+  result.cut = find_cut(bins, allotment, &result.cut_bin, &above);
 
   // groups above the cut bin are kept whole; they form a prefix of every block
   int64_t used = 0;
   for (const RateGroup& group : result.groups) {
     if (slope_bin(group.slope) > result.cut_bin) {
-      result.kept[static_cast<size_t>(group.block)] = std::max(result.kept[static_cast<size_t>(group.block)], group.end_pass);
+      kept[static_cast<size_t>(group.block)] = std::max(kept[static_cast<size_t>(group.block)], group.end_pass);
       used += group.cost;
     }
   }
@@ -224,13 +261,62 @@ RateResult allot_frame(const std::vector<RateBlock>& blocks, int64_t budget, int
   // its block, because the block's later groups no longer start at its kept count
   for (const RateGroup& group : result.groups) {
     if (slope_bin(group.slope) != result.cut_bin) continue;
-    if (used + group.cost > result.allotment) continue;
-    if (result.kept[static_cast<size_t>(group.block)] != group.first_pass) continue;
-    result.kept[static_cast<size_t>(group.block)] = group.end_pass;
+    if (used + group.cost > allotment) continue;
+    if (kept[static_cast<size_t>(group.block)] != group.first_pass) continue;
+    kept[static_cast<size_t>(group.block)] = group.end_pass;
     used += group.cost;
   }
-  result.used = used;
-  return result;
+  result.kept_first = kept;
+  result.first_used = used;
+
+  // a block whose group at K1 lies in the cut bin was stopped on a skipped group and keeps K1;
+  // the groups of every other block from K1 on form the second histogram, all below the cut bin
+  std::vector<bool> open(blocks.size(), true);
+  for (const RateGroup& group : result.groups)
+    if (group.first_pass == result.kept_first[static_cast<size_t>(group.block)] &&
+        slope_bin(group.slope) >= result.cut_bin)
+      open[static_cast<size_t>(group.block)] = false;
+  auto in_second = [&](const RateGroup& group) {
+    const size_t b = static_cast<size_t>(group.block);
+    return open[b] && group.first_pass >= result.kept_first[b];
+  };
+  std::map<int, int64_t, std::greater<int>> left_bins;
+  for (const RateGroup& group : result.groups)
+    if (in_second(group)) left_bins[slope_bin(group.slope)] += group.cost;
+
+  // the second cut bin, where the second histogram first costs more than Q; without one every
+  // open block keeps all its groups
+  int64_t left = allotment - used;
+  int64_t taken = 0;
+  result.second_cut = find_cut(left_bins, left, &result.second_cut_bin, &taken);
+  for (const RateGroup& group : result.groups) {
+    if (in_second(group) && (!result.second_cut || slope_bin(group.slope) > result.second_cut_bin))
+      kept[static_cast<size_t>(group.block)] = std::max(kept[static_cast<size_t>(group.block)], group.end_pass);
+  }
+  result.kept_above = kept;
+  left -= taken;
+
+  // the blocks in frame order, with the test of step 3 on the second cut bin's groups, each
+  // charged the exact change of its block's cost; leaving a block refunds its bound up to Ka
+  // less its exact cost there
+  size_t next = 0;
+  for (size_t b = 0; b < blocks.size(); ++b) {
+    const RateBlock& block = blocks[b];
+    int64_t bound = 0;
+    for (; next < result.groups.size() && result.groups[next].block == static_cast<int64_t>(b); ++next) {
+      const RateGroup& group = result.groups[next];
+      if (group.end_pass <= result.kept_above[b]) bound += group.cost;
+      if (!result.second_cut || !in_second(group) || slope_bin(group.slope) != result.second_cut_bin) continue;
+      if (group.first_pass != kept[b]) continue;
+      const int64_t charge =
+          exact_block_units(block, group.end_pass, layers) - exact_block_units(block, group.first_pass, layers);
+      if (charge > left) continue;
+      left -= charge;
+      kept[b] = group.end_pass;
+    }
+    left += bound - exact_block_units(block, result.kept_above[b], layers);
+  }
+  result.used = allotment - left;
 }
 
 }  // namespace fj::model

@@ -71,6 +71,13 @@ struct RateResult {
   int64_t used = 0;          // units of the kept passes
   std::vector<int> kept;     // passes kept per block
   std::vector<RateGroup> groups;
+  // trimmed frames: the cut-bin fill (K1 and U1), then the second histogram of the blocks not
+  // stopped in the cut bin, its cut bin when it costs more than what is left, and its fill
+  std::vector<int> kept_first;
+  int64_t first_used = 0;
+  bool second_cut = false;
+  int second_cut_bin = 0;
+  std::vector<int> kept_above;  // Ka, after the second histogram's groups above its cut bin
 };
 
 // Header units a block costs when it contributes nothing
@@ -81,6 +88,16 @@ std::vector<int64_t> pass_header_units(const RateBlock& block, int layers);
 
 // Convex-hull groups of one block, each with its slope, made non-increasing along the block
 std::vector<RateGroup> hull_groups(const RateBlock& block, int layers, int64_t index);
+
+// X(K), the exact cost of a block that keeps its first K passes: its data, the zero bit-plane
+// bound and its own header codewords (pass counts, Lblock increments and lengths) in every
+// layer where it sends passes; 0 for K = 0
+int64_t exact_block_units(const RateBlock& block, int kept, int layers);
+
+// The fills of a frame whose groups (frame order, each block's in pass order) and allotment
+// are given: result.groups, result.allotment and result.full_cost are read, and kept, used and
+// the fill figures are set
+void fill_frame(const std::vector<RateBlock>& blocks, int layers, RateResult& result);
 
 // Blocks in frame order (tiles in order, geometric order within a tile)
 RateResult allot_frame(const std::vector<RateBlock>& blocks, int64_t budget, int64_t fixed_bytes, int layers);

@@ -74,7 +74,7 @@ struct Frame {
   uint32_t tiles = 0;
   bool poisoned = false;
   bool read_error = false;
-  bool late_error = false;     // a record read fails in the second read only
+  bool late_error = false;     // a record read fails in the reads after the decision only
   size_t late_block = 0;
   bool clip = false;           // the front end clipped a coefficient of the frame
   unsigned clip_events = 0;    // clip events still to send before the frame is offered
@@ -250,6 +250,45 @@ uint32_t lblock_length(Rng& rng, unsigned k) {
   if (k < 7) return 1 + static_cast<uint32_t>(rng.below(7));
   if (k < 10) return kFirst[k - 7];
   return 8 + static_cast<uint32_t>(rng.below(600));
+}
+
+// True when a pass from first to kept needs more length bits than every pass before it and 3
+bool raises_lblock(const model::RateBlock& block, int first, int kept) {
+  int bits = 3;
+  for (int k = 0; k < kept; ++k) {
+    const int needed = model::length_bits(block.passes[static_cast<size_t>(k)].length);
+    if (k >= first && needed > bits) return true;
+    bits = std::max(bits, needed);
+  }
+  return false;
+}
+
+// Moves a frame to a budget, between its empty cost and its full cost, at which the second fill
+// of the model adds a pass that raises Lblock, if there is one
+void raising_budget(Frame& f, Rng& rng) {
+  const int layers = static_cast<int>(f.shape.layers);
+  int64_t empty = 0, full = 0;
+  for (const model::RateBlock& block : f.blocks) {
+    empty += model::empty_block_units(block, layers);
+    for (const model::RateGroup& g : model::hull_groups(block, layers, 0)) full += g.cost;
+  }
+  constexpr int kSteps = 200;
+  std::vector<uint32_t> raising;
+  for (int step = 1; step < kSteps; ++step) {
+    const int64_t budget = f.fixed_bytes + (empty + full * step / kSteps) / 7;
+    const model::RateResult result = model::allot_frame(f.blocks, budget, f.fixed_bytes, layers);
+    if (result.budget_failed || !result.trimmed) continue;
+    for (size_t b = 0; b < f.blocks.size(); ++b) {
+      if (raises_lblock(f.blocks[b], result.kept_first[b], result.kept[b])) {
+        raising.push_back(static_cast<uint32_t>(budget));
+        break;
+      }
+    }
+  }
+  if (raising.empty()) return;
+  f.config.set_budget(raising[rng.below(raising.size())]);
+  f.result = model::allot_frame(f.blocks, f.config.budget(), f.fixed_bytes, layers);
+  f.status = f.result.budget_failed ? kStatusBudget : kStatusOk;
 }
 
 // Codestream bytes of the frame with each block keeping the given passes, from the packet
@@ -648,10 +687,12 @@ class Bench : public fj::Agent {
                    "keep %zu: tile %u block %u, expected tile %u block %u", b, top_.keep_tile_index,
                    top_.keep_block_index, f->tile_of[b], f->index_of[b]);
     checker_.check(top_.keep_tile_last == f->tile_last[b], "keep %zu: tile_last %u", b, top_.keep_tile_last);
-    const bool error = f->late_error && b >= f->late_block;
-    checker_.check(top_.keep_error == error, "frame seq %u block %zu: error %u, expected %u", f->sequence, b,
-                   top_.keep_error, error);
-    const int expected = f->late_error && b >= f->late_block ? 0 : f->result.kept[b];
+    // a trimmed frame reads twice after the decision, and a failure in the first of them
+    // leaves every block without a pass
+    const bool lost = f->late_error && (f->result.trimmed || b >= f->late_block);
+    checker_.check(top_.keep_error == lost, "frame seq %u block %zu: error %u, expected %u", f->sequence, b,
+                   top_.keep_error, lost);
+    const int expected = lost ? 0 : f->result.kept[b];
     f->seen_kept[b] = static_cast<int>(top_.keep_kept);
     if (f->keeps == f->blocks.size()) check_codestream(*f);
     checker_.check(top_.keep_kept == static_cast<unsigned>(expected),
@@ -663,12 +704,18 @@ class Bench : public fj::Agent {
         if (model::slope_bin(g.slope) > f->result.cut_bin) above += g.cost;
         if (model::slope_bin(g.slope) == f->result.cut_bin) at += g.cost;
       }
-      std::printf("  cut bin %d (above %lld, at %lld) allotment %lld full %lld used %lld:", f->result.cut_bin,
-                  static_cast<long long>(above), static_cast<long long>(at), static_cast<long long>(f->result.allotment),
-                  static_cast<long long>(f->result.full_cost), static_cast<long long>(f->result.used));
-      for (const model::RateGroup& g : model::hull_groups(f->blocks[b], static_cast<int>(f->shape.layers), 0))
-        std::printf(" [%d,%d) bin %d cost %lld", g.first_pass, g.end_pass, model::slope_bin(g.slope),
-                    static_cast<long long>(g.cost));
+      std::printf("  cut bin %d (above %lld, at %lld) allotment %lld full %lld U1 %lld, second cut bin %d, used %lld, "
+                  "K1 %d Ka %d:",
+                  f->result.cut_bin, static_cast<long long>(above), static_cast<long long>(at),
+                  static_cast<long long>(f->result.allotment), static_cast<long long>(f->result.full_cost),
+                  static_cast<long long>(f->result.first_used), f->result.second_cut_bin,
+                  static_cast<long long>(f->result.used), f->result.trimmed ? f->result.kept_first[b] : -1,
+                  f->result.trimmed ? f->result.kept_above[b] : -1);
+      const int layers = static_cast<int>(f->shape.layers);
+      for (const model::RateGroup& g : model::hull_groups(f->blocks[b], layers, 0))
+        std::printf(" [%d,%d) bin %d cost %lld X %lld", g.first_pass, g.end_pass, model::slope_bin(g.slope),
+                    static_cast<long long>(g.cost),
+                    static_cast<long long>(model::exact_block_units(f->blocks[b], g.end_pass, layers)));
       std::printf("\n");
     }
   }
@@ -993,6 +1040,8 @@ int main(int argc, char** argv) {
 
   // Short passes and then long ones, one to four layers, budgets from the empty cost to the full
   // cost, so cuts fall where the long passes raise Lblock
+  uint64_t second_fill_blocks = 0;
+  uint64_t second_fill_raises = 0;
   for (unsigned layers = 1; layers <= 4; ++layers) {
     Shape shape;
     shape.width = 64 + static_cast<unsigned>(h.rng.below(64));
@@ -1006,10 +1055,23 @@ int main(int argc, char** argv) {
     constexpr int kSweep = 6;
     for (int i = 0; i < kSweep; ++i) {
       h.next_fraction = 0.1 + 0.8 * (i + 0.05 * static_cast<double>(h.rng.below(20))) / kSweep;
-      h.frame(shape, Fill::kLblock, 0, true);
+      Frame* f = h.frame(shape, Fill::kLblock, 0, true);
+      // every other frame moves to a budget at which the model's second fill raises Lblock
+      if (i % 2 == 1) raising_budget(*f, h.rng);
+      if (f->status != kStatusOk || !f->result.trimmed) continue;
+      for (size_t b = 0; b < f->blocks.size(); ++b) {
+        const int first = f->result.kept_first[b];
+        const int kept = f->result.kept[b];
+        second_fill_blocks += kept > first;
+        second_fill_raises += kept > first && raises_lblock(f->blocks[b], first, kept);
+      }
     }
     if (!h.run("Lblock sweep")) return sim.finish();
   }
+  std::printf("rate: the second fill extends %" PRIu64 " blocks of the Lblock sweep, %" PRIu64
+              " of them with a pass that raises Lblock\n",
+              second_fill_blocks, second_fill_raises);
+  sim.check(second_fill_raises > 0, "the Lblock sweep never has the second fill raise Lblock");
 
   // Frames of several tiles whose passes cost 1.5 times the budget
   for (int i = 0; i < 3; ++i) {
@@ -1103,7 +1165,7 @@ int main(int argc, char** argv) {
     sim.check(f->result.trimmed && !f->result.budget_failed, "the throughput frame is not trimmed");
     const uint64_t start = sim.cycle();
     if (!h.run("throughput")) return sim.finish();
-    std::printf("rate: %.1f cycles per block over both reads at a latency of 400 cycles\n",
+    std::printf("rate: %.1f cycles per block over every read at a latency of 400 cycles\n",
                 static_cast<double>(sim.cycle() - start) / static_cast<double>(f->blocks.size()));
     memory.config().min_latency = 1;
   }
@@ -1114,15 +1176,17 @@ int main(int argc, char** argv) {
   h.frame(random_shape(h.rng, true), Fill::kFull, 0, true);
   if (!h.run("errors")) return sim.finish();
 
-  // A record read that fails in the second read only
-  {
+  // A record read that fails after the decision only, on a frame that keeps every pass and on a
+  // trimmed one
+  for (const bool trimmed : {false, true}) {
     const uint64_t poisons = bench.poisons;
-    Frame* f = h.frame(random_shape(h.rng, true), Fill::kFull, 1u << 30, false);
+    h.next_fraction = trimmed ? 0.5 : -1;
+    Frame* f = h.frame(random_shape(h.rng, true), Fill::kFull, 1u << 30, trimmed);
     f->late_error = f->status == kStatusOk && !f->blocks.empty();
     f->late_block = f->blocks.empty() ? 0 : h.rng.below(f->blocks.size());
     h.frame(random_shape(h.rng, true), Fill::kFull, 0, true);
-    if (!h.run("error in the second read")) return sim.finish();
-    sim.check(bench.poisons == poisons + (f->late_error ? 1 : 0), "%" PRIu64 " poison pulses for an error in the second read",
+    if (!h.run(trimmed ? "error after the decision of a trimmed frame" : "error in the second read")) return sim.finish();
+    sim.check(bench.poisons == poisons + (f->late_error ? 1 : 0), "%" PRIu64 " poison pulses for an error after the decision",
               bench.poisons - poisons);
   }
 

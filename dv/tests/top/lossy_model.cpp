@@ -37,6 +37,7 @@ int errors = 0;
 struct Summary {
   std::map<double, double> gap;
   std::map<double, unsigned> gap_frames;
+  std::map<double, unsigned> exact_frames;  // reconstructed exactly, so no finite gap
   double fill = 0;  // at 10:1, over frames with more to code than their budget
   unsigned fill_frames = 0;
   double lowest_fill = 2;
@@ -131,8 +132,12 @@ void model_figures(const model::Frame& frame, LossyCase lossy, const std::vector
     std::printf("model quality %s: mean PSNR %.3f dB below the post-compression optimum\n", lossy.label().c_str(),
                 gap / counted);
     std::fflush(stdout);
-    summary.gap[ratio] += gap / counted;
-    summary.gap_frames[ratio]++;
+    if (std::isfinite(gap / counted)) {
+      summary.gap[ratio] += gap / counted;
+      summary.gap_frames[ratio]++;
+    } else {
+      summary.exact_frames[ratio]++;
+    }
     if (ratio == 10 && !whole) {
       summary.fill += fill / counted;
       summary.fill_frames++;
@@ -158,8 +163,9 @@ void print_summary() {
                 100 * summary.fill / summary.fill_frames, summary.fill_frames, 100 * summary.lowest_fill,
                 summary.lowest.c_str());
   for (const auto& [ratio, gap] : summary.gap)
-    std::printf("model figures: mean PSNR %.3f dB below the post-compression optimum at %g:1 over %u frames\n",
-                gap / summary.gap_frames[ratio], ratio, summary.gap_frames[ratio]);
+    std::printf("model figures: mean PSNR %.3f dB below the post-compression optimum at %g:1 over %u frames, %u "
+                "reconstructed exactly left out\n",
+                gap / summary.gap_frames[ratio], ratio, summary.gap_frames[ratio], summary.exact_frames[ratio]);
 }
 
 }  // namespace
