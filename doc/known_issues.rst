@@ -18,13 +18,11 @@ Features not built
      - The specification gives no coder buffer size, so the model does not
        model ``CODER_OVERFLOW``. The top-level tests only check that no
        frame overflows.
-   * - A second visit over the bins below the cut bin in rate control
-     - The cut-bin visit leaves bytes unused on small budgets (see the rate
-       target below). In the model, one more visit in frame order over the
-       bins below the cut bin, with the same two tests, raises the small
-       test frames from 91.8% to 96.6% at 10:1 and the noise-beside-flat
-       frame from 91.4% to 98.6%, without changing the large frames. It is
-       not in the specification, the model or the RTL.
+   * - One frame-context loader for every unit
+     - ``rtl/pkg/fj_frame_pkg.sv`` holds the frame geometry struct and its
+       loader, and fj_t2_frame uses it. fj_sched_walker, fj_rate,
+       fj_out_intake, fj_cbuild_spill_steps and fj_rdest_decide still
+       declare and load their own copies of the context words.
 
 Failing tests
 -------------
@@ -37,21 +35,30 @@ Failing tests
      - Reason
    * - ``perf_lossy4`` (outside CI)
      - Four 9/7 channels with two frames each and a common slot cap of 2
-       reach 1.586 input samples per cycle against 1.75 (see the throughput
+       reach 1.643 input samples per cycle against 1.75 (see the throughput
        target below).
    * - ``perf_fairness``, ``multi_fairness`` (outside CI)
-     - A weight-1 channel is 8.9% off its weight share of coder engine cycles
-       in the worst 256-block window, and 14.9% off by coded beats (limit 5%).
-       See the fairness target below.
-   * - ``top_lossy_targets``, ``top_lossy_figures``, ``top_lossy_tiles``
-       (outside CI)
-     - The model predicts that ``top_lossy_targets`` seeds 3 to 8 miss the
-       97% fill at 10:1 on the small test frames (78.6 to 96.4%) and that
-       perlin_128x96 is 2.62 dB below the optimum at 10:1, that
-       ``top_lossy_figures``, which checks each frame rather than the mean,
-       fails on seeds 4, 6 and 8 (0.51 to 0.61 dB), and
-       ``top_lossy_tiles`` fills 89.3% (see the rate target below). These
-       seeds were not run on the final RTL.
+     - A weight-1 channel is 12.74% off its weight share of coder engine
+       cycles in the worst 256-block window (limit 5%), measured before slots
+       were freed at the last fetch, and 14.9% off by coded beats
+       (``multi_fairness``) on an earlier revision. See the fairness target
+       below.
+   * - ``top_lossy_targets``, ``top_lossy_figures`` (outside CI)
+     - Both check each frame rather than the mean. The model puts the fill at
+       10:1 of seeds 1, 5, 6, 7 and 8 below 97% on their own frame (96.42,
+       96.92, 96.88, 95.45 and 96.86%), and the PSNR of seeds 4, 6 and 8
+       more than 0.5 dB below the optimum on one frame each
+       (testsrc_512x288_gray8 1.11 dB at 10:1, zoneplate_512x288_gray12
+       0.61 dB at 20:1, colorspectrum_256x160 0.51 dB at 4:1). Only
+       ``top_lossy_targets`` seed 2 ran on the current rate control, and
+       passed.
+   * - ``make pnr-gate`` with ``top_short``
+     - The whole block's synthesized netlist, started from X, drives X on
+       ``m_axi_awvalid``, ``m_axi_wvalid`` and ``m_axi_wlast`` at cycle 5,621
+       of the short case. The first X on a control flop is coder 0's fetch
+       column FIFO count (cycle 5,222, when the coder takes its first job).
+       The RTL passes the same case in four states, and the cause has not
+       been found. ``reset_idle`` passes on the same netlist.
 
 Targets and checks not met or not run
 -------------------------------------
@@ -63,132 +70,105 @@ Targets and checks not met or not run
    * - Target or check
      - State
    * - throughput target (1.75 input samples per cycle, four channels, 9/7)
-     - Met with four frames per channel and missed with two. On four
-       channels of 128 x 96 9/7 frames with ICT, five levels, 64x64 blocks
-       and 10:1 budgets (656fac8, every codestream checked against the
-       model), the block reaches 1.775 input samples per cycle with four
-       frames per channel and the reset common slot cap of 8 (``make
-       test-full TESTS=perf_lossy4 RUN_ARGS="+frames_per_channel=4
-       +common_cap=8"``), 1.731 with four frames and a cap of 2, and 1.586
-       with two frames and a cap of 2, the registered run. The front end
-       limits it: ingest is busy 79.5% (two frames) and 88.8% (four frames)
-       of the run at two samples per beat, admission waits for ingest 69.7%
-       and 84.9% of the run, and the start and the tail after the last tile
-       take 17.2% and 7.7% of it. The coders (all six idle together 28 to
-       29% of the run), DRAM (read beats 48 to 53%) and the packet builder
-       (busy 0.4%) are not saturated. One channel alone reaches 1.231
-       (``perf_lossless1``). The four-frame configuration was chosen after
-       its figure was known, so the registered two-frame run stays as it is.
+     - Missed with two frames per channel (second attempt). On four channels
+       of 128 x 96 9/7 frames with ICT, five levels, 64x64 blocks and 10:1
+       budgets, every codestream checked against the model, the block reaches
+       1.628 input samples per cycle on 6d790af and 1.643 with slots freed at
+       the last fetch (``make test-full TESTS=perf_lossy4``). Read-back
+       waits for a slot 60.9% and then 43.4% of the run. The front end
+       limits it: ingest and the transform are busy 82.3% of the run at two
+       samples a cycle, admission holds a tile waiting for ingest 72.1% of
+       it, and the front end has no tile for 13.9% of it at the start and
+       the end, while the coders and back end drain the last frames. The
+       coders (all six busy 7.1%, all idle 33.9%), DRAM (49.3% read and
+       25.2% write beats) and the back end (rate control busy 8.3%, the
+       packet builder 0.4%) are not saturated. With two frames per channel
+       the start and end alone take more than the 12.5% the target leaves.
+       An earlier run with four frames per channel and the reset common cap
+       of 8 reached 1.775 (656fac8).
    * - fairness target at the top level
-     - Missed. With eight backlogged channels weighted 1:1:2:2:4:4:8:8, a
-       common cap of 2 and a job cap of 2500, the worst 256-block window
-       gives a weight-1 channel 8.94% more than its weight share of coder
-       engine cycles (``make test-full TESTS=perf_fairness``, 656fac8, 853
-       windows), and over the whole run weight-8 channel 6 gets 4.7% less
-       than its share. Counted in coded beats the worst window is 14.9% off
-       (``multi_fairness``). The scheduler's own charges, counted in done
-       order at the top level, are 7.13% off, against 2.70% at worst in
-       ``sched_fairness``. The likely cause, not proven: a block's jobs run
-       one after another and each is done only after its write responses,
-       so with four slots per channel the weight-8 channels cannot always
-       have a job ready (read-back waits for a slot 90.5% of the run), and
-       dispatch gives their share to others. One job at a window edge moves
-       a weight-1 channel's share by about 2.5%.
+     - Missed (second attempt). With eight backlogged channels weighted
+       1:1:2:2:4:4:8:8, a common cap of 2 and a job cap of 2500, the worst
+       256-block window gives a weight-1 channel 12.74% more than its weight
+       share of coder engine cycles (``make test-full TESTS=perf_fairness``,
+       6d790af, 856 windows), with read-back waiting for a slot 92.1% of the
+       run. The run on the design with slots freed at the last fetch is
+       listed under runs outside CI. The scheduler's own test meets the
+       target (``sched_fairness``, 2.53% worst).
    * - rate target (mean fill at least 97% at 10:1)
-     - Met on frames of a realistic size and missed on the small test
-       frames. With the threshold settled (a settled threshold loaded into
-       frame 1, frames 5 to 8 counted), the model fills 98.40% on average
-       (96.19 to 99.43%) on the seven 352 x 288 and 512 x 288 test frames
-       that have more to code than their budget (``make test
-       TESTS=top_lossy_model RUN_ARGS=+figures=large``), and 91.8% (78.6 to
-       97.1%) on the small test frames (``RUN_ARGS=+figures=1``). Whole
-       passes are large against budgets of 1 to 4 KB, and the header bound
-       is 2.5 to 4% above the real header there. A noise tile beside a flat
-       tile fills 89.3% at 10:1 (``make test-full TESTS=top_lossy_tiles``,
-       on a build that still steered to B + B / 32), although the noise tile
-       takes 4493 of the 4915 bytes, so the per-tile cap of design review
-       row 3 is gone. The RTL figure run on the large frames (``make
-       test-full TESTS=top_lossy_figures``) has not been run. No codestream
-       of any top-level run exceeded its budget.
+     - Met on the means in the model, whose codestreams the RTL matches byte
+       for byte. With the second cut bin and exact block costs the model
+       fills 97.09% on the small test frames (was 91.82%), 98.81% on the
+       352 x 288 and 512 x 288 frames and 97.34% over the 29 frames of the
+       whole test set that have more to code than their budget (``make test
+       TESTS=top_lossy_model RUN_ARGS=+figures=1``, ``=large`` and
+       ``=all``). The lowest single frame is noise_96x64_gray8 at 86.20%. A
+       noise tile beside a flat tile fills 98.57% in the RTL (``make
+       test-full TESTS=top_lossy_tiles``). No codestream of any run exceeded
+       its budget.
    * - quality target (mean PSNR within 0.5 dB of the post-compression
        optimum at 4:1, 10:1 and 20:1)
-     - Met in the model, whose codestreams the RTL matches byte for byte in
-       every top-level run. On the large test frames the mean gap is 0.07 dB
-       at 4:1, 0.11 dB at 10:1 and 0.11 dB at 20:1 (worst frames 0.52, 0.52
-       and 0.61 dB), and on the small frames -0.09, -0.20 and -0.31 dB
-       (worst perlin_128x96 at 10:1, 2.62 dB below), with the threshold
-       steered to B + B / 2 (``make test TESTS=top_lossy_model
-       RUN_ARGS=+figures=large``). The RTL figure runs (``top_lossy_targets``
-       seeds 3 to 8, ``top_lossy_figures``) were not run on a build with
-       B + B / 2. ``top_lossy_figures`` checks each frame rather than the
-       mean, so the model predicts it fails on seeds 4, 6 and 8.
+     - Met in the model. On the large test frames the mean gap is 0.07,
+       0.18 and 0.11 dB at 4:1, 10:1 and 20:1, and over the whole test set
+       -0.01, -0.15 and -0.15 dB (``make test TESTS=top_lossy_model
+       RUN_ARGS=+figures=large`` and ``=all``). The worst single frame is
+       1.11 dB below at 10:1 (testsrc_512x288_gray8).
    * - coefficient accuracy
      - Met: every 9/7 coefficient within 1 LSB of double-precision lifting
        at the top level on one frame of each kind (``top_lossy_targets`` seed
-       1), and within 1.01 LSB at every level in ``dwt_unit``.
+       1, earlier revision), and within 1.01 LSB at every level in
+       ``dwt_unit``.
    * - isolation target
-     - Met on 5/3 frames: beside a pure-noise channel the other channels'
-       mean latency changes by -3.3%, and beside a held-full ring by +2.0%
-       (limit +10%), and their codestreams are identical across the three
-       runs (``make test-full TESTS=multi_isolation``, on a working tree of
-       this revision before the scheduler change). Not run with 9/7 frames.
+     - Met on 5/3 frames on an earlier revision: beside a pure-noise channel
+       the other channels' mean latency changes by -3.3%, and beside a
+       held-full ring by +2.0% (limit +10%), with identical codestreams
+       (``make test-full TESTS=multi_isolation``). Not run with 9/7 frames
+       or on this revision.
    * - timing
-     - ``make synth`` of the whole design misses 575 MHz at the slow corner
-       (second attempt this revision). Its best figure is 79 ps (986e912,
-       2,472,078 cells, 639,186 registers), with the latest path from fj_out's
-       tile-written report into fj_sched's coded-ring sum. Registering that
-       release moved the latest path into fj_dwt's level-1 vertical 5/3 sum
-       (``v2_q`` to ``v3_sum_q``) and gave 155 ps (a4a2dd7). Synthesis builds
-       carry chains of about 20 bits as ripple chains, and the figure moves
-       by 60 to 130 ps between runs on nearly the same design. Of the unit
-       wrappers, fj_rate misses by 3 ps (slope compare multiply), a
-       single-coder wrapper by 118 ps at its output port (the coder meets
-       register to register by 7 ps), and fj_t2 (1 ps), fj_out (1 ps), fj_dwt
-       (6 ps), fj_rdest (10 ps), the quantizer (16 ps), the spill pack (7 ps),
-       the read-back walker (3 ps), the spill geometry (10 ps) and the
-       scheduler's walker (5 ps) meet by small margins. The fj_rate timing
-       work made a block take about 25% more cycles in rate control.
-   * - CI run time
-     - Missed on two cores. The last run of ``.ci/run`` from a clean clone
-       (a4f92a8, eight cores, with another run of the flow on the machine for
-       its first 25 minutes) took 1 minute for lint, 19.6 minutes and 132 CPU
-       minutes for test (coverage counting adds about 16% to the builds and
-       runs), seconds for coverage-report, cover-points and elab, and 3.2
-       minutes for formal. Its mutants step was stopped after 27 minutes,
-       when only M039 was left, running into its wall-clock limit; the later
-       cycle limit of t2_unit lets the watchdog kill it. The whole flow was
-       not timed after that change, and not on two cores, where the test step
-       alone needs more than an hour of CPU per core. Keeping the compiler
-       cache between CI runs would remove most of the model compiles.
-   * - coverage
-     - Met in CI: 99.0% of the lines and 97.5% of the branches of ``rtl/``
-       (Verilator counts procedural statements as lines, so continuous
-       assignments are not counted), and every cover point of the test plan
-       hit (``make coverage-report`` and ``make cover-points`` after ``make
-       test COVERAGE=1``, a4f92a8). ``c_coder_overflow`` left the top-level
-       plan, because the model has no coder buffer and a top-level frame that
-       overflowed could not be checked; ``coder_small_buffer`` covers the
-       overflow at the unit level. Only the bound checkers are excluded.
+     - ``make synth`` of the whole design, with the units kept as modules,
+       meets 575 MHz at the slow corner by 25 ps (RTL of the timing work
+       before it was merged with the scheduler and rate changes, 2,448,668
+       cells, 635,779 registers). That is less than the 60 to 130 ps that the
+       figure moves between runs, and the merged design was not synthesized.
+       A flat run before the reset change missed by 134 ps in fj_t1's pass
+       statistics accumulator and by 106 ps in fj_sched's coded-ring sum
+       (walker ``ring_q`` to ``coded_free_q``), which are not yet pipelined.
+       The wrappers of fj_dwt, fj_out, fj_csr, fj_t2, fj_ingest, fj_rdest and
+       fj_cbuild meet with 100 ps to spare (``SYNTH_MARGIN=100``). The
+       fj_rate wrapper misses by 50 ps at its slope-compare multiply. The
+       coder, fj_sched and fj_mem wrappers were not run with the margin.
+   * - registered unit outputs
+     - Readies at unit boundaries still carry a reset gate, so the reset
+       input reaches the next unit through one gate, and fj_mq's
+       ``sym_ready`` and ``job_ready`` into fj_t1 are combinational.
+   * - on-chip memory
+     - 5,558 kbit of macros against the architecture's budget of 4,534
+       kbit. The coder buffers (958 against 590 kbit) and fj_t2's tables are
+       over their lines (doc/architecture.rst, On-chip memory).
+   * - place and route (``make pnr``)
+     - fj_out, fj_mem, fj_t1_coder and fj_rdest route with no violation and
+       no unrouted net, meet setup and hold at both corners and are proved
+       equal to their RTL. fj_ingest does not route after two attempts (M4
+       spacing faults beside its fakeregfile macros, 825 violations at best
+       at 45% utilization, 455 at 30%). fj_t2's route was stopped at 3,535
+       violations. fj_csr, fj_mq_coder, fj_sched and fj_cbuild were
+       synthesized for layout but not laid out, and fj_dwt and fj_rate
+       (about 400,000 and 500,000 cells) need a reduced size, which was not
+       tried.
    * - formal
-     - ``make formal`` runs in CI and passes: slot ownership by k-induction
-       at depth 10, the dispatch lag bound by k-induction at depth 8, ring
-       reservations by a bounded check of depth 20. The lag bound is proved
-       at a small size only (two channels, two coders, one-unit jobs, 6-bit
-       virtual time). On a loaded machine the ownership proof took 1,675 s
-       wall (313 s CPU), and the admission proof needs more than its own
-       300 s time-out there.
-   * - place and route (``make pnr``), equivalence of the routed netlist
-     - Not written. ``make synth`` synthesizes and times the design at the
-       slow corner.
+     - ``make formal`` passes. The scheduler's ownership task (slots and
+       block tags) is a bounded check of 16 cycles, which reaches one slot
+       release but not a tag's reuse or three blocks through one slot. Its
+       k-induction did not finish. The lag bound is proved by k-induction at
+       a small size only (two channels, two coders, one-unit jobs, 6-bit
+       virtual time), and ring reservations by a bounded check of depth 20.
+   * - CI run time
+     - Within target on the last measured revision, with little room. See
+       README for the figures.
    * - mutants
-     - M032 to M047 were drawn among the lines changed since each unit's
-       first draw. In the last CI run every row was killed except M011 and
-       M033, which are waived as equivalent (the two waivers the table
-       allows), and M039, which outran the wall-clock limit before t2_unit's
-       cycle limit was lowered; it is killed by the watchdog at 02a1c60
-       (``run.py --ids M033 M039``). M008 and M031 left the table because
-       their lines are gone, M021 earlier for the same reason, and M028
-       because it did not build.
+     - Every row is killed except M011 and M033, which are waived as
+       equivalent (the two waivers the table allows). M037 left the table
+       because its line is gone (the register moved into fj_rate_fill).
 
 Runs outside CI
 ---------------
@@ -208,28 +188,27 @@ Runs outside CI
      - Verilator runs fj_top at about 600 cycles per CPU second, so the
        frame sets and corner cases of ``top_lossless``, ``top_corners``,
        ``top_trim``, ``top_blockpath``, ``top_lossy``, ``top_lossy_targets``,
-       ``top_lossy_figures``, ``top_lossy_tiles`` and the ``multi_*`` tests
-       run outside CI. CI runs ``top_short``, ``top_lossy_short``,
-       ``multi_short``, ``top_blockpath_small`` and the model tests.
+       ``top_lossy_figures``, ``top_lossy_tiles``, the ``multi_*`` tests and
+       the ``perf_*`` measurements run outside CI. CI runs ``top_short``,
+       ``top_lossy_short``, ``multi_short``, ``top_blockpath_small``,
+       ``reset_idle`` and the model tests.
    * - long runs made on this revision
-     - On a working tree of this revision before the threshold target moved
-       to B + B / 2 and before the CLIP fix: ``top_lossy`` seed 1,
-       ``top_corners`` and ``top_trim`` seeds 1 and 2 and ``top_blockpath``
-       seed 1 passed, ``top_lossy_targets`` seed 1 passed every case before
-       its figure part (coefficients, noise, BUDGET, zero blocks beside
-       16-plane blocks) and was stopped there, and seed 2 and
-       ``top_lossy_tiles`` seed 1 failed as listed. On a working tree with
-       the tile-part fix: ``multi_drops``, ``multi_parts``,
-       ``multi_features`` and ``multi_isolation`` seed 1 passed. On 656fac8:
-       the ``perf_*`` figures above, ``perf_fairness`` and
-       ``multi_fairness``. Not run on this revision: ``top_lossless``,
-       ``top_lossy`` seeds 2 to 6, ``top_blockpath`` seed 2,
-       ``top_lossy_targets`` seeds 3 to 8, ``top_lossy_figures`` and the
-       full eight-channel ``multi_mixed``.
+     - On the merged design with the second cut bin: ``top_lossy_tiles`` and
+       ``top_lossy_targets`` seed 2 passed. With slots freed at the last
+       fetch: ``multi_small_blocks`` seeds 1 and 2 passed and
+       ``perf_lossy4`` gave the figure above. ``multi_sample_blocks`` passed
+       on 6d790af. Not run on this revision: ``top_lossless``,
+       ``top_lossy``, ``top_corners``, ``top_trim``, ``top_blockpath``,
+       ``top_lossy_targets`` seeds 1 and 3 to 8, ``top_lossy_figures``,
+       ``multi_mixed``, ``multi_drops``, ``multi_parts``,
+       ``multi_features``, ``multi_isolation`` and ``perf_fairness``.
    * - measurement runs
      - Throughput and fairness tests run on one seed, in Verilator only. The
        activity monitor of ``dv/tests/perf`` has its own fj_top build and
        runs with ``make test-full``.
+   * - ``make pnr`` and ``make pnr-gate``
+     - A unit's layout takes minutes to an hour, and the gate-level run of the
+       whole block's netlist takes hours in four states.
 
 Weaknesses found by the unit designers and verifiers
 -----------------------------------------------------
@@ -246,83 +225,66 @@ Weaknesses found by the unit designers and verifiers
    * - fj_dwt
      - Levels 2 to 5 still flush one after another at each tile end, so
        16-line 9/7 tiles 1024 wide reach 1.805 samples per cycle
-       (``dwt_rate``). The second line-buffer bank and the 512-entry level-1
-       FIFOs that overlap level 1's flush add about 438 kbit of SRAM (21%
-       more area for fj_dwt), above the architecture's budget for the line
-       buffers. ``fj_dwt_vert.sv`` holds about 630 lines of logic, past the
-       split guideline. A 9/7 saturation raises CLIP when its tile leaves
-       the transform, and the vertical flag also sees the discarded results
-       of mirrored neighbours, which only combine samples of the same tile.
+       (``dwt_rate``). A 9/7 saturation raises CLIP when its tile leaves the
+       transform, and the vertical flag also sees the discarded results of
+       mirrored neighbours, which only combine samples of the same tile.
    * - fj_cbuild
-     - The spill staging takes about 391 kbit of SRAM, which the
-       architecture's on-chip budget does not include. One channel fills
-       through one port at a time, so it tops out at two coefficients per
-       cycle. Small blocks are slow: every block has its own spill and
-       read-back burst, coder job and record, so one-sample blocks take
-       about 130 cycles each at the top level, and one-sample-wide blocks
-       halve the spill rate in their subbands. No target covers the
-       throughput of small precincts.
+     - One channel fills through one port at a time, so it tops out at two
+       coefficients per cycle. Small blocks are slow: every block has its own
+       spill and read-back burst, coder job and record, so one-sample blocks
+       take about 130 cycles each at the top level. No target covers the
+       throughput of small precincts. ``make elab`` warns of reads that can
+       pass their array's end at ``fj_cbuild_spill_geometry.sv``,
+       ``fj_cbuild_spill_pack.sv`` and ``fj_cbuild_readback_walker.sv``.
    * - fj_mq, fj_t1
      - The engines take the next job only once the current job is sealed, so
        a job's coding tail is serial with the next job's first decisions. A
-       coder holds two jobs, so when the engines lag on a short job the third
-       job is taken only after the current job's last coefficient
-       (``coder_gap_shapes``: 56 and 234 cycles at most); the specification
-       bounds only jobs taken in time. A dropped pass's symbols are still
-       formed by fj_t1, because the symbol interface carries no drop signal
-       back. A block with more open passes than pages drops passes even when
-       its bytes are few. Synthesis warns that some data outputs of
-       fj_mq_engine can be X after power-up; the netlist has not been run from
-       X.
+       dropped pass's symbols are still formed by fj_t1, because the symbol
+       interface carries no drop signal back. A block with more open passes
+       than pages drops passes even when its bytes are few. The stage flags
+       of fj_mq_engine (``s1_flush_q`` to ``s4_flush_q`` and the slots beside
+       them) are not reset; they sit behind reset valid bits, and the
+       coder's routed netlist is proved equal to the RTL.
    * - fj_mem
-     - W data is served in the order the write addresses were accepted, so a
-       write client whose data lags its accepted address holds the shared W
-       channel. A client that breaks the response contract loses the beat,
-       which only the bound checkers catch.
+     - A client that breaks the response contract loses the beat, which only
+       the bound checkers catch.
    * - fj_sched
-     - Coded-ring space is reserved per frame, not per tile. A slot stays
-       held until its job's done report, after the drain and its write
-       responses, although the coder stops reading it at scan end, so
-       read-back waits for a slot 57.9% of ``perf_lossy4`` with a common cap
-       of 2; freeing it earlier needs a scan-finished signal from fj_t1. A
-       coder gets no second job while its first is a job of zero bytes,
-       which asks for no coded space. The gap between a job's scan end and
-       its space request is not hidden, so the coder gap bound of the
-       interface rarely applies at the top level.
+     - Coded-ring space is reserved per frame, not per tile. Coders can hold
+       two last jobs past their last fetch, so up to 36 blocks could want one
+       of the 30 tags, and a ready block then waits at intake (``sched_unit``
+       saw at most 16 in use).
    * - fj_rate
-     - The eight hull engines hold their points in flops, about 48k registers
-       in all. A poisoned frame reports ``CODER_OVERFLOW`` as 0, because its
-       records are never read.
+     - A trimmed frame's records are read three times, so rate control takes
+       172 to 185 cycles per block (``rate_unit``), against 116 to 125 with
+       two reads. The eight hull engines hold their points in flops, about
+       43k register bits in all, each engine under 4 kbit.
+       ``fj_rate_geometry.sv`` holds about 665 lines of logic, past the split
+       guideline. A poisoned frame reports ``CODER_OVERFLOW`` as 0, because
+       its records are never read.
+   * - fj_rdest
+     - The block table (12.6 kbit) stays in flops, because both fill ports
+       write whole entries in the same cycle. The four-state short case never
+       reaches a layer taken past a plane of low slope.
    * - fj_t2
      - Each block record is read three times. The keep store, tag-tree nodes
-       and receive buffers take about 249 kbit of RAM, more than the
-       architecture's budget gives the packet builder. Frames pass one at a
+       and receive buffers take about 249 kbit of RAM. Frames pass one at a
        time. Kept counts are held for at most 8192 blocks per tile, so a tile
        with more blocks is refused with CONFIG. With small precincts the
-       packet builder takes about 44 cycles per block (131 per packet with
-       8x8 precincts and 4x4 blocks at the top level, 34 to 40 per block in
-       ``t2_unit``), because of the three record reads and the header, so a
-       stream of such frames is limited by packet building at about 0.3 to
-       0.4 samples per cycle.
+       packet builder takes about 44 cycles per block, so a stream of such
+       frames is limited by packet building at about 0.3 to 0.4 samples per
+       cycle.
    * - top-level tests
-     - No lossless frame reaches 16 magnitude planes (the largest 12-bit RCT
-       coefficient of the 5/3 path is below 2^15), so the peak frames reach
-       15 planes and the 16-plane coder case rests on ``coder_unit``. ffmpeg
-       cannot check CPRL with small precincts at tile origins off the
-       precinct grid, a tile with an empty tile-component, or 4:2:2 with an
-       odd image x offset, so those cases are checked by the model's own
-       packet parser only (``codestream_selftest``). The benches' 150,000-cycle
-       no-completion watchdog is shorter than a 96 x 64 frame of one-sample
-       blocks takes (about 500,000 cycles).
-   * - fj_rdest
-     - The four-state short case never reaches a layer taken past a plane of
-       low slope. Only the Verilator seeds of ``rdest_unit`` do.
+     - No lossless frame reaches 16 magnitude planes, so the 16-plane coder
+       case rests on ``coder_unit``. ffmpeg cannot check CPRL with small
+       precincts at tile origins off the precinct grid, a tile with an empty
+       tile-component, or 4:2:2 with an odd image x offset, so those cases
+       are checked by the model's own packet parser only. A random draw of
+       ``encoder_selftest`` outside its committed seeds gave a lossless
+       4:2:2 CPRL case with tile-parts that ffmpeg refuses ("Picture size
+       0x96 is invalid"); it was not investigated.
    * - fj_out
      - The next frame of a channel waits for the previous frame's completion
        before its main header is written, and meanwhile the chunk stream
-       stalls for every channel. A probe counted 0 such cycles in
-       ``perf_lossy4``, ``perf_lossy1``, ``multi_mixed`` and
-       ``multi_fairness``, because a channel's next frame reaches fj_t2 only
-       after all its blocks are coded. A frame that ends with AXI or RING may
-       have written part of its codestream into the free part of the ring,
-       never committed.
+       stalls for every channel. A frame that ends with AXI or RING may have
+       written part of its codestream into the free part of the ring, never
+       committed.

@@ -32,30 +32,36 @@ run end to end: the reversible 5/3 with RCT, and the irreversible 9/7 with
 ICT, the dead-zone quantizer with per-subband steps and the subband weights in
 pass selection and rate control. The block writes all five progression
 orders, 4:2:2, up to four layers, precincts down to one sample and tile-parts.
-In the top-level tests every codestream matches the reference model byte for
-byte, ffmpeg decodes lossless frames back to the input exactly and 9/7 frames
-to within 0.1 dB PSNR of the model's reconstruction, and no codestream exceeds
-its budget.
+Rate control fills the bytes that whole passes leave with a second cut bin at
+exact block costs, and a slot is given back at its block's last coefficient
+fetch, with blocks named by tags. In the top-level tests every codestream
+matches the reference model byte for byte, ffmpeg decodes lossless frames
+back to the input exactly and 9/7 frames to within 0.1 dB PSNR of the
+model's reconstruction, and no codestream exceeds its budget.
 
-The throughput target is met with four frames per channel and missed with
-two, the fairness target is missed at the top level although the dispatch
-shares meet it in the scheduler's own test, the rate target is missed on the
-small test frames, and synthesis of the whole design misses 575 MHz by 79 to
-155 ps. [doc/known_issues.rst](doc/known_issues.rst) lists every missing
-feature, failing test and missed target, and which long runs were made on
-which build.
+The rate and quality targets are met on the means in the model, which the
+RTL matches. The throughput target is missed with two frames per channel
+(1.643 samples per cycle, limited by the front end), and the fairness target
+is missed at the top level although the scheduler's own test meets it.
+Synthesis of the whole design meets 575 MHz by 25 ps with the units kept as
+modules, less than the spread between runs. Four of the twelve layout units
+route clean and are proved equal to their RTL, and the whole block's netlist
+fails the short top-level case at gate level.
+[doc/known_issues.rst](doc/known_issues.rst) lists every missing feature,
+failing test and missed target, and which long runs were made on which
+build.
 
 | Unit | Built | Own test |
 | --- | --- | --- |
 | fj_csr | complete | `csr_unit` |
-| fj_mem | complete | `mem_unit` |
-| fj_sched | complete, two jobs per coder, precinct geometry | `sched_unit`, `sched_walker`, `sched_fairness`, `make formal` |
+| fj_mem | complete, write clients hold a whole burst before its address | `mem_unit` |
+| fj_sched | complete, slots freed at the last fetch, 30 block tags, precinct geometry | `sched_unit`, `sched_walker`, `sched_fairness`, `make formal` |
 | fj_ingest | every format, RCT and fixed-point ICT | `ingest_unit`, `ingest_throughput` |
 | fj_dwt | 5/3 and 9/7, zero to five levels, CLIP on 9/7 saturation, tile-end flush overlapped | `dwt_unit`, `dwt_rate` |
 | fj_cbuild | reversible and dead-zone quantizers, spill, read-back, slots, blocks clipped to precincts | `cbuild_unit`, `frontend_chain` |
 | fj_rdest | complete, subband weights | `rdest_unit` |
-| fj_t1, fj_mq | complete, next job taken while the last one drains | `coder_unit`, `engine_unit`, `coder_small_buffer`, `coder_throughput`, `coder_gap` |
-| fj_rate | complete, subband weights, tile-parts, CLIP | `rate_unit` |
+| fj_t1, fj_mq | complete, next job taken while the last one drains, last-fetch report | `coder_unit`, `engine_unit`, `coder_small_buffer`, `coder_throughput`, `coder_gap` |
+| fj_rate | complete, second cut bin with exact block costs, subband weights, tile-parts, CLIP | `rate_unit` |
 | fj_t2 | five orders, four layers, small precincts, tile-parts | `t2_unit` |
 | fj_out | complete, tile-parts | `out_unit` |
 
@@ -71,7 +77,7 @@ with `make test-full`.
 | DRAM port, no backpressure | 1.000 beats per cycle each way | `make test TESTS=mem_unit` |
 | DRAM port, one read client stopped | the others 1.000 read and 1.000 write beats per cycle | `make test TESTS=mem_unit` |
 | Ingest, two 512x288 three-component tiles, latency up to 400 | 1.998 samples per cycle | `make test TESTS=ingest_throughput` |
-| Front end into the wavelet transform, same tiles, spill included | 1.973 (5/3) and 1.954 (9/7 with ICT and quantizer) samples per cycle (target 1.9) | `make test TESTS=frontend_throughput` |
+| Front end into the wavelet transform, same tiles, spill included | 1.992 (5/3) and 1.986 (9/7 with ICT and quantizer) samples per cycle (target 1.9) | `make test TESTS=frontend_throughput` |
 | Wavelet transform, 5/3, 512x288 three components, five levels | 1.989 samples per cycle | `make test TESTS=dwt_unit` |
 | Wavelet transform, 128-wide mono tiles, five levels | 1.998 (5/3 and 9/7) samples per cycle | `make test TESTS=dwt_rate` |
 | Wavelet transform, four 128x96 three-component tiles back to back | 2.000 (5/3) and 1.987 (9/7) samples per cycle | `make test TESTS=dwt_rate` |
@@ -82,25 +88,66 @@ with `make test-full`.
 | Block coder, lossless 16-plane 64x64 blocks | 99.3% of the engines' bound | `make test TESTS=coder_throughput` |
 | Block coder, top three planes and 10:1 pass mix | 95.1% and 98.3% of the bound | `make test TESTS=coder_throughput` |
 | Start of a coder's next job after the last coefficient | 2.8 cycles on average, 5 at most (bound 16) | `make test TESTS=coder_gap` |
-| Dispatch shares, weights 1:1:2:2:4:4:8:8, every 256-block window | worst 2.70% off (target 5%) | `make test TESTS=sched_fairness` |
-| Coder engine cycles at the top level, same weights, every 256-block window | worst 8.94% off (target 5%) | `make test-full TESTS=perf_fairness` |
-| Rate decision, three components, 400-cycle latency | 95.6 to 97.6 cycles per block before the last timing work, which added 24 to 25% to the test's cycles | `make test TESTS=rate_unit` |
+| Dispatch shares, weights 1:1:2:2:4:4:8:8, every 256-block window | worst 2.53% off (target 5%) | `make test TESTS=sched_fairness` |
+| Coder engine cycles at the top level, same weights, every 256-block window | worst 12.74% off (target 5%), before slots were freed at the last fetch | `make test-full TESTS=perf_fairness` |
+| Rate decision, three components, 400-cycle latency | 172 to 185 cycles per block over the three reads of a trimmed frame (116 to 125 with two reads before) | `make test TESTS=rate_unit` |
 | Packet builder | 11.9 to 12.0 bytes per cycle, 67 header cycles per 64x64 block | `make test TESTS=t2_unit` |
 | Output stage | 16.0 bytes per cycle | `make test TESTS=out_unit` |
 | ffmpeg against the model's reconstruction, 55 model codestreams of 9/7 frames | within 0.026 dB | `make test TESTS=top_lossy_model` |
-| Whole block, four 9/7 channels, 128x96 frames, five levels, 10:1 | 1.586 input samples per cycle with two frames per channel and a common slot cap of 2, 1.775 with four frames and the reset cap of 8 (target 1.75) | `make test-full TESTS=perf_lossy4` |
+| Whole block, four 9/7 channels, 128x96 frames, five levels, 10:1, two frames per channel | 1.643 input samples per cycle (1.628 before slots were freed at the last fetch), target 1.75 | `make test-full TESTS=perf_lossy4` |
+| Read-back waiting for a slot in the same run | 43.4% of the run (60.9% before) | `make test-full TESTS=perf_lossy4` |
 | Whole block, one 5/3 channel | 1.231 input samples per cycle | `make test-full TESTS=perf_lossless1` |
-| Fill at 10:1 after the threshold settles, 352x288 and 512x288 test frames (model, matched byte for byte by the RTL) | 98.40% on average (target 97%) | `make test TESTS=top_lossy_model RUN_ARGS=+figures=large` |
-| PSNR below the post-compression optimum at 4:1, 10:1 and 20:1, same frames | 0.07, 0.11 and 0.11 dB on average (target 0.5) | `make test TESTS=top_lossy_model RUN_ARGS=+figures=large` |
-| Other channels' latency beside a pure-noise channel and a held-full ring | -3.3% and +2.0% (limit +10%) | `make test-full TESTS=multi_isolation` |
+| Fill at 10:1 after the threshold settles, small test frames (model) | 97.09% on average (target 97%) | `make test TESTS=top_lossy_model RUN_ARGS=+figures=1` |
+| Fill at 10:1, 352x288 and 512x288 test frames (model) | 98.81% on average | `make test TESTS=top_lossy_model RUN_ARGS=+figures=large` |
+| Fill at 10:1, the 29 frames of the whole test set that have more to code than their budget (model) | 97.34% on average | `make test TESTS=top_lossy_model RUN_ARGS=+figures=all` |
+| Noise tile beside a flat tile at 10:1, RTL byte-equal with the model | 98.57% fill | `make test-full TESTS=top_lossy_tiles` |
+| PSNR below the post-compression optimum at 4:1, 10:1 and 20:1, large test frames | 0.07, 0.18 and 0.11 dB on average (target 0.5) | `make test TESTS=top_lossy_model RUN_ARGS=+figures=large` |
+| Other channels' latency beside a pure-noise channel and a held-full ring | -3.3% and +2.0% (limit +10%), earlier revision | `make test-full TESTS=multi_isolation` |
+| Whole design at the slow corner, 575 MHz | +25 ps worst slack | `make synth` |
 
-The throughput and fairness figures of the whole block come from runs whose
-every codestream was checked against the model, on 656fac8. The isolation
-figure was measured on an earlier working tree of this revision, and the fill
-and quality figures come from the model, whose codestreams the RTL matched in
-every top-level run; [doc/known_issues.rst](doc/known_issues.rst) says which
-build each long run used. Synthesis of the whole design misses 575 MHz at the
-slow corner by 79 ps at best (`make synth`).
+The fill and quality figures come from the model, whose codestreams the RTL
+matched in every top-level run. [doc/known_issues.rst](doc/known_issues.rst)
+says which build each long run used.
+
+### Area
+
+Cells, registers and RAM macros per unit from `make synth` (units kept as
+modules, on the RTL of the timing work before the scheduler and rate changes
+were merged; cells include the macros).
+
+| Unit | Cells | Registers | Macros | Macro bits |
+| --- | --- | --- | --- | --- |
+| fj_csr | 91,823 | 26,465 | 4 | 32,768 |
+| fj_mem | 18,106 | 4,734 | 0 | 0 |
+| fj_ingest | 24,375 | 6,298 | 12 | 98,304 |
+| fj_dwt | 369,887 | 105,629 | 70 | 1,447,424 |
+| fj_cbuild | 172,498 | 50,392 | 52 | 2,416,640 |
+| fj_sched | 139,663 | 28,560 | 3 | 24,576 |
+| fj_rdest | 72,587 | 23,798 | 0 | 0 |
+| fj_t1 | 378,005 | 97,843 | 0 | 0 |
+| fj_mq | 637,832 | 172,496 | 12 | 958,464 |
+| fj_rate | 462,201 | 96,761 | 24 | 114,688 |
+| fj_t2 | 55,723 | 14,744 | 60 | 464,640 |
+| fj_out | 25,884 | 8,059 | 0 | 0 |
+| total | 2,448,668 | 635,779 | 237 | 5,557,504 |
+
+### Place and route
+
+`make pnr` lays out each unit on ASAP7 at 575 MHz, at the slow (WC) and fast
+(BC) corners, checks its reports and proves its routed netlist equal to the
+RTL. Four units have passed so far; the others are listed in the known
+issues. Slacks are in ps.
+
+| Unit | Cells | Area (um²) | WC setup | WC hold | BC setup | BC hold | Equivalence |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| fj_out | 44,363 | 5,718 | 109.9 | 9.9 | 351.1 | 4.5 | proved |
+| fj_mem | 30,446 | 3,667 | 260.8 | 13.9 | 425.0 | 3.8 | proved |
+| fj_t1_coder | 96,923 | 12,176 | 64.2 | 16.7 | 525.3 | 0.2 | proved |
+| fj_rdest | 131,903 | 17,352 | 219.7 | 17.0 | 373.9 | 2.5 | proved |
+
+`make pnr-gate` runs the whole block's synthesized netlist from X in the
+four-state simulator: `reset_idle` passes with every control output known
+after reset, and the `top_short` short case fails (see the known issues).
 
 ## Building and testing
 
@@ -111,8 +158,9 @@ make lint test coverage-report cover-points elab formal mutants COVERAGE=1
 ```
 
 `.ci/run` calls these targets one at a time, so that every step runs and is
-timed even after a failure. `lint` runs Verilator `-Wall` and slang on the
-shipped file list `rtl/fj_top.f`. `test` builds one Verilator model for each
+timed even after a failure. `lint` checks that every RTL file is unchanged by
+Verible's formatter, then runs Verilator `-Wall` and slang on the shipped file
+list `rtl/fj_top.f`. `test` builds one Verilator model for each
 test bench and runs every test on fixed seeds, each seed from its own random
 start state, with every bound checker on, and runs one short case of each test
 bench in the four-state simulator from an all-X start. It ends with one line
@@ -124,7 +172,9 @@ coverage` runs the tests and both checks). `elab` elaborates the whole design
 in synthesis and refuses latches, combinational loops, undriven and multiply
 driven nets. `formal` runs the SymbiYosys proofs of the scheduler. `mutants`
 applies the deliberate faults of `dv/mutants/mutants.tsv` to copies of the RTL
-and runs their catching tests.
+and runs their catching tests, taking the unchanged runs' verdicts from
+`test`. Every test, the mutants' included, ends a hang at its cycle watchdog,
+which is set to about twice what its longest seed needs.
 
 `.ci/run` prints the wall time and CPU minutes of each step and ends with one
 line `N passed, N failed` over the steps. A step listed as `make:<step>` in
@@ -143,7 +193,9 @@ Verilator models and into the Verilator runs.
 
 Outside CI, `make test-full` runs the long whole-block tests, `make test-long`
 the four-state cases at full length and from a random start, `make formal` the
-proofs, and `make synth` synthesizes and times the whole design. The tools,
+proofs, `make synth` synthesizes and times the whole design, `make pnr` lays
+out and proves each unit, and `make pnr-gate` runs the synthesized netlist in
+the four-state simulator. The tools,
 their versions and which of them runs each step are listed in
 [tools/README.rst](tools/README.rst).
 
@@ -155,5 +207,6 @@ their versions and which of them runs each step are listed in
 | `dv/` | C++ harness, reference model, tests, test frames, mutant table |
 | `doc/` | interface specification, architecture, design review, verification, known issues |
 | `regs/` | the register map, which generates `sw/include/fj_regs.h`, `rtl/pkg/fj_regs_pkg.sv` and `doc/registers.rst` |
-| `syn/` | timing constraints |
+| `syn/` | timing constraints of synthesis |
+| `pnr/` | layout flow settings, unit constraints and the report checker |
 | `tools/` | commands and notes of the team's synthesis, simulation, layout and equivalence tools |
