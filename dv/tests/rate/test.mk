@@ -14,7 +14,7 @@ rate_unit_TOP         := fj_rate_tb
 rate_unit_F           := dv/tests/rate/tb.f
 rate_unit_CPP         := $(RATE_UNIT_CPP)
 rate_unit_SEEDS       := 1 2 3
-rate_unit_CYCLES      := 5000000
+rate_unit_CYCLES      := 6500000
 rate_unit_ARGS        := $(RATE_X_ALLOW)
 rate_unit_SIMULATORS  := verilator
 
