@@ -252,7 +252,9 @@ Weaknesses found by the unit designers and verifiers
      - Coded-ring space is reserved per frame, not per tile. Coders can hold
        two last jobs past their last fetch, so up to 36 blocks could want one
        of the 30 tags, and a ready block then waits at intake (``sched_unit``
-       saw at most 16 in use).
+       saw at most 16 in use). With the tag table, ``fj_sched_dispatch.sv``
+       holds about 600 lines of logic, at the split guideline; the tag table
+       could stand in a module of its own.
    * - fj_rate
      - A trimmed frame's records are read three times, so rate control takes
        172 to 185 cycles per block (``rate_unit``), against 116 to 125 with
