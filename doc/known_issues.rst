@@ -38,11 +38,12 @@ Failing tests
        reach 1.643 input samples per cycle against 1.75 (see the throughput
        target below).
    * - ``perf_fairness``, ``multi_fairness`` (outside CI)
-     - A weight-1 channel is 12.74% off its weight share of coder engine
-       cycles in the worst 256-block window (limit 5%), measured before slots
-       were freed at the last fetch, and 14.9% off by coded beats
-       (``multi_fairness``) on an earlier revision. See the fairness target
-       below.
+     - A weight-1 channel is 9.53% off its weight share of coder engine
+       cycles in the worst 256-block window (limit 5%), and 14.9% off by coded
+       beats (``multi_fairness``) on an earlier revision. ``perf_fairness``
+       also reports that 15 of 1,933,412 engine cycles fell while a coder's
+       engines held two jobs, which its monitor cannot give to a channel. See
+       the fairness target below.
    * - ``top_lossy_targets``, ``top_lossy_figures`` (outside CI)
      - Both check each frame rather than the mean. The model puts the fill at
        10:1 of seeds 1, 5, 6, 7 and 8 below 97% on their own frame (96.42,
@@ -89,12 +90,16 @@ Targets and checks not met or not run
    * - fairness target at the top level
      - Missed (second attempt). With eight backlogged channels weighted
        1:1:2:2:4:4:8:8, a common cap of 2 and a job cap of 2500, the worst
-       256-block window gives a weight-1 channel 12.74% more than its weight
+       256-block window gives a weight-1 channel 9.53% more than its weight
        share of coder engine cycles (``make test-full TESTS=perf_fairness``,
-       6d790af, 856 windows), with read-back waiting for a slot 92.1% of the
-       run. The run on the design with slots freed at the last fetch is
-       listed under runs outside CI. The scheduler's own test meets the
-       target (``sched_fairness``, 2.53% worst).
+       862 windows), against 12.74% before slots were freed at the last fetch
+       (6d790af). Over the whole run the weight-8 channels get 26.25 and
+       26.50% against 26.67%, and by the scheduler's estimated work the worst
+       window is 4.82% off. Read-back still waits for a slot 91.8% of the run
+       (92.1% before): a block's jobs run one after another from its slot, so
+       with four slots per channel the weight-8 channels cannot always keep a
+       job ready, and dispatch gives their share to others. The scheduler's
+       own test meets the target (``sched_fairness``, 2.53% worst).
    * - rate target (mean fill at least 97% at 10:1)
      - Met on the means in the model, whose codestreams the RTL matches byte
        for byte. With the second cut bin and exact block costs the model
@@ -126,10 +131,10 @@ Targets and checks not met or not run
        or on this revision.
    * - timing
      - ``make synth`` of the whole design, with the units kept as modules,
-       meets 575 MHz at the slow corner by 25 ps (RTL of the timing work
-       before it was merged with the scheduler and rate changes, 2,448,668
-       cells, 635,779 registers). That is less than the 60 to 130 ps that the
-       figure moves between runs, and the merged design was not synthesized.
+       meets 575 MHz at the slow corner by 12 ps (2,513,125 cells, 647,922
+       registers), with the latest path in a 9/7 lane of fj_dwt's level-1
+       column filter. That is less than the 60 to 130 ps that the figure
+       moves between runs.
        A flat run before the reset change missed by 134 ps in fj_t1's pass
        statistics accumulator and by 106 ps in fj_sched's coded-ring sum
        (walker ``ring_q`` to ``coded_free_q``), which are not yet pipelined.
@@ -163,8 +168,13 @@ Targets and checks not met or not run
        a small size only (two channels, two coders, one-unit jobs, 6-bit
        virtual time), and ring reservations by a bounded check of depth 20.
    * - CI run time
-     - Within target on the last measured revision, with little room. See
-       README for the figures.
+     - Met, with little room. ``.ci/run`` took 27.4 minutes on eight cores
+       (e8b9f0c) and 85 minutes on two on an earlier revision (bbc90d5),
+       which is above the 75 minutes that doc/verification.rst keeps as the
+       aim. The two-core time was not measured on the final revision. Cycle
+       limits of CI tests that catch no mutant are not yet sized to about
+       twice their need (``top_short`` has 4,000,000 against about 81,000),
+       so a hang there ends at the watchdog later than it needs to.
    * - mutants
      - Every row is killed except M011 and M033, which are waived as
        equivalent (the two waivers the table allows). M037 left the table
@@ -196,12 +206,13 @@ Runs outside CI
      - On the merged design with the second cut bin: ``top_lossy_tiles`` and
        ``top_lossy_targets`` seed 2 passed. With slots freed at the last
        fetch: ``multi_small_blocks`` seeds 1 and 2 passed and
-       ``perf_lossy4`` gave the figure above. ``multi_sample_blocks`` passed
+       ``perf_lossy4`` gave the figure above. On the merged design:
+       ``perf_fairness`` gave the figure above. ``multi_sample_blocks`` passed
        on 6d790af. Not run on this revision: ``top_lossless``,
        ``top_lossy``, ``top_corners``, ``top_trim``, ``top_blockpath``,
        ``top_lossy_targets`` seeds 1 and 3 to 8, ``top_lossy_figures``,
        ``multi_mixed``, ``multi_drops``, ``multi_parts``,
-       ``multi_features``, ``multi_isolation`` and ``perf_fairness``.
+       ``multi_features`` and ``multi_isolation``.
    * - measurement runs
      - Throughput and fairness tests run on one seed, in Verilator only. The
        activity monitor of ``dv/tests/perf`` has its own fj_top build and

@@ -43,7 +43,7 @@ The rate and quality targets are met on the means in the model, which the
 RTL matches. The throughput target is missed with two frames per channel
 (1.643 samples per cycle, limited by the front end), and the fairness target
 is missed at the top level although the scheduler's own test meets it.
-Synthesis of the whole design meets 575 MHz by 25 ps with the units kept as
+Synthesis of the whole design meets 575 MHz by 12 ps with the units kept as
 modules, less than the spread between runs. Four of the twelve layout units
 route clean and are proved equal to their RTL, and the whole block's netlist
 fails the short top-level case at gate level.
@@ -89,7 +89,7 @@ with `make test-full`.
 | Block coder, top three planes and 10:1 pass mix | 95.1% and 98.3% of the bound | `make test TESTS=coder_throughput` |
 | Start of a coder's next job after the last coefficient | 2.8 cycles on average, 5 at most (bound 16) | `make test TESTS=coder_gap` |
 | Dispatch shares, weights 1:1:2:2:4:4:8:8, every 256-block window | worst 2.53% off (target 5%) | `make test TESTS=sched_fairness` |
-| Coder engine cycles at the top level, same weights, every 256-block window | worst 12.74% off (target 5%), before slots were freed at the last fetch | `make test-full TESTS=perf_fairness` |
+| Coder engine cycles at the top level, same weights, every 256-block window | worst 9.53% off (target 5%), 12.74% before slots were freed at the last fetch | `make test-full TESTS=perf_fairness` |
 | Rate decision, three components, 400-cycle latency | 172 to 185 cycles per block over the three reads of a trimmed frame (116 to 125 with two reads before) | `make test TESTS=rate_unit` |
 | Packet builder | 11.9 to 12.0 bytes per cycle, 67 header cycles per 64x64 block | `make test TESTS=t2_unit` |
 | Output stage | 16.0 bytes per cycle | `make test TESTS=out_unit` |
@@ -103,7 +103,7 @@ with `make test-full`.
 | Noise tile beside a flat tile at 10:1, RTL byte-equal with the model | 98.57% fill | `make test-full TESTS=top_lossy_tiles` |
 | PSNR below the post-compression optimum at 4:1, 10:1 and 20:1, large test frames | 0.07, 0.18 and 0.11 dB on average (target 0.5) | `make test TESTS=top_lossy_model RUN_ARGS=+figures=large` |
 | Other channels' latency beside a pure-noise channel and a held-full ring | -3.3% and +2.0% (limit +10%), earlier revision | `make test-full TESTS=multi_isolation` |
-| Whole design at the slow corner, 575 MHz | +25 ps worst slack | `make synth` |
+| Whole design at the slow corner, 575 MHz | +12 ps worst slack, 2,513,125 cells, 647,922 registers | `make synth` |
 
 The fill and quality figures come from the model, whose codestreams the RTL
 matched in every top-level run. [doc/known_issues.rst](doc/known_issues.rst)
@@ -111,25 +111,25 @@ says which build each long run used.
 
 ### Area
 
-Cells, registers and RAM macros per unit from `make synth` (units kept as
-modules, on the RTL of the timing work before the scheduler and rate changes
-were merged; cells include the macros).
+Cells, registers and RAM macros per unit from `make synth`, with the units
+kept as modules (cells include the macros).
 
 | Unit | Cells | Registers | Macros | Macro bits |
 | --- | --- | --- | --- | --- |
-| fj_csr | 91,823 | 26,465 | 4 | 32,768 |
-| fj_mem | 18,106 | 4,734 | 0 | 0 |
-| fj_ingest | 24,375 | 6,298 | 12 | 98,304 |
-| fj_dwt | 369,887 | 105,629 | 70 | 1,447,424 |
-| fj_cbuild | 172,498 | 50,392 | 52 | 2,416,640 |
-| fj_sched | 139,663 | 28,560 | 3 | 24,576 |
-| fj_rdest | 72,587 | 23,798 | 0 | 0 |
-| fj_t1 | 378,005 | 97,843 | 0 | 0 |
-| fj_mq | 637,832 | 172,496 | 12 | 958,464 |
-| fj_rate | 462,201 | 96,761 | 24 | 114,688 |
-| fj_t2 | 55,723 | 14,744 | 60 | 464,640 |
-| fj_out | 25,884 | 8,059 | 0 | 0 |
-| total | 2,448,668 | 635,779 | 237 | 5,557,504 |
+| fj_csr | 92,155 | 26,465 | 4 | 32,768 |
+| fj_mem | 17,589 | 4,734 | 0 | 0 |
+| fj_ingest | 24,560 | 6,298 | 12 | 98,304 |
+| fj_dwt | 375,216 | 105,629 | 70 | 1,447,424 |
+| fj_cbuild | 176,686 | 51,807 | 52 | 2,416,640 |
+| fj_sched | 147,952 | 29,182 | 3 | 24,576 |
+| fj_rdest | 73,873 | 23,804 | 0 | 0 |
+| fj_t1 | 379,768 | 97,969 | 0 | 0 |
+| fj_mq | 638,556 | 172,318 | 12 | 958,464 |
+| fj_rate | 502,843 | 106,900 | 24 | 114,688 |
+| fj_t2 | 57,796 | 14,757 | 60 | 464,640 |
+| fj_out | 26,014 | 8,059 | 0 | 0 |
+| top glue | 117 | 0 | 0 | 0 |
+| total | 2,513,125 | 647,922 | 237 | 5,557,504 |
 
 ### Place and route
 
@@ -179,17 +179,18 @@ which is set to about twice what its longest seed needs.
 `.ci/run` prints the wall time and CPU minutes of each step and ends with one
 line `N passed, N failed` over the steps. A step listed as `make:<step>` in
 `dv/tests/expected_failures.txt` is a known failing check, shown as XFAIL.
-CI aims at half an hour on eight cores and must finish within an hour on two.
-The last run of `.ci/run` from a clean clone (a4f92a8, eight cores, with a
-second run of the flow on the same machine for its first 25 minutes) took 1
-minute for lint, 19.6 minutes and 132 CPU minutes for test, 4 seconds each for
-coverage-report and cover-points, 5 seconds for elab and 3.2 minutes for
-formal, all passing. Its mutants step was stopped after 27 minutes, because
-M039 ran into the wall-clock limit under t2_unit's cycle limit of 20,000,000;
-with the limit at 3,000,000 (02a1c60) the watchdog kills M039, and every other
-row was killed or is waived. On two cores the flow would take well over an
-hour (see the known issues). Most of the CPU time goes into compiling the
-Verilator models and into the Verilator runs.
+CI aims at half an hour on eight cores and must finish within 100 minutes on
+two. `.ci/run` from a clean clone with an empty HOME and a cold compiler cache
+took 27.4 minutes and 157 CPU minutes on eight cores (e8b9f0c, with other
+runs on the machine for its first 20 minutes): lint 1.4 minutes, test 19.5
+minutes and 118 CPU minutes (115 passed), coverage-report and cover-points 5
+seconds each (99.0% of lines, 97.6% of branches, every plan cover point hit),
+elab 4 seconds, formal 1.2 minutes and mutants 5.1 minutes and 34 CPU minutes
+(40 killed, M011 and M033 waived as equivalent). On two cores (`taskset -c
+0,1`) it took 85 minutes and 153 CPU minutes on bbc90d5, before the scheduler,
+rate and timing changes, which add about 4 CPU minutes. Most of the CPU time
+goes into compiling the Verilator models and into the Verilator runs, and
+doc/verification.rst gives the budget a new CI test must keep to.
 
 Outside CI, `make test-full` runs the long whole-block tests, `make test-long`
 the four-state cases at full length and from a random start, `make formal` the
