@@ -9,6 +9,7 @@
 module fj_sched_walker
   import fj_pkg::*;
   import fj_regs_pkg::*;
+  import fj_frame_pkg::*;
   import fj_sched_pkg::*;
 (
     input logic clk,
@@ -82,86 +83,82 @@ module fj_sched_walker
     W_FAIL
   } walker_state_e;
 
-  walker_state_e                                           state_q;
-  context_t                                                context_q;
-  logic                                                    admitting_q;
+  walker_state_e                          state_q;
+  context_t                               context_q;
+  logic                                   admitting_q;
 
-  // Frame context fields
-  logic          [                     31:0]               format_word_q;
-  logic          [               CoordW-1:0]               frame_width_q;
-  logic          [               CoordW-1:0]               frame_height_q;
-  logic          [           TileWidthW-1:0]               tile_width_q;
-  logic          [          TileHeightW-1:0]               tile_height_q;
-  logic          [                     11:0]               image_x_q;
-  logic          [                     11:0]               image_y_q;
-  logic          [                     11:0]               tile_x_q;
-  logic          [                     11:0]               tile_y_q;
-  logic          [              WeightW-1:0]               weight_q;
-  logic          [                 CapW-1:0]               cap_q;
-  ring_cfg_t                                               ring_q;
-  logic          [        NumComponents-1:0][AxiAddrW-1:0] plane_q;
-  logic          [        NumComponents-1:0][ StrideW-1:0] stride_q;
-  logic          [                     31:0]               tag_q;
-  logic          [RegCfgQuantGuardWidth-1:0]               guard_q;
-  logic          [              MaxLevels:0][         7:0] precinct_q;
+  // Frame context. The channel settings (weight, common cap and rings) are
+  // held apart in a copy with a reset, and each copy keeps only the fields
+  // that are read from it.
+  // verilator lint_off UNUSEDSIGNAL
+  frame_geometry_t                        geometry_q;
+  frame_coding_t                          coding_q;
+  frame_coding_t                          settings_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic            [    ContextWordW-1:0] response_word;
+  logic            [         WeightW-1:0] weight_q;
+  logic            [            CapW-1:0] cap_q;
+  ring_cfg_t                              ring_q;
 
   // Reads
-  logic          [           ReadIndexW-1:0]               issue_q;
-  logic          [           ReadIndexW-1:0]               receive_q;
-  logic                                                    read_fire;
+  logic            [      ReadIndexW-1:0] issue_q;
+  logic            [      ReadIndexW-1:0] receive_q;
+  logic                                   read_fire;
 
   // Decoded configuration
-  format_e                                                 format;
-  mct_e                                                    mct;
-  filter_e                                                 filter;
-  logic          [               LevelW-1:0]               levels;
-  logic                                                    block_32;
-  logic          [                      3:0]               depth;
-  logic          [                      2:0]               order;
-  frame_cfg_t                                              cfg;
-  logic                                                    config_ok;
-  logic                                                    config_ok_q;
+  format_e                                format;
+  mct_e                                   mct;
+  filter_e                                filter;
+  logic            [          LevelW-1:0] levels;
+  logic                                   block_32;
+  logic            [                 3:0] depth;
+  logic            [                 2:0] order;
+  frame_cfg_t                             cfg;
+  logic                                   config_ok;
+  logic                                   config_ok_q;
 
   // Tile grid
-  logic          [                GridW-1:0]               image_x1;
-  logic          [                GridW-1:0]               image_y1;
-  logic          [                GridW-1:0]               column_q;
-  logic          [                GridW-1:0]               row_q;
-  logic          [                GridW-1:0]               column_end;
-  logic          [                GridW-1:0]               row_end;
-  logic                                                    column_last;
-  logic                                                    row_last;
-  logic          [               CoordW-1:0]               tx0_q;
-  logic          [               CoordW-1:0]               ty0_q;
-  logic          [               CoordW-1:0]               tx1_q;
-  logic          [               CoordW-1:0]               ty1_q;
-  logic                                                    column_last_q;
-  logic                                                    row_last_q;
-  logic          [           TileIndexW-1:0]               tile_index_q;
-  logic          [           TileCountW-1:0]               tile_count_q;
+  logic            [           GridW-1:0] image_x0;
+  logic            [           GridW-1:0] image_y0;
+  logic            [           GridW-1:0] image_x1;
+  logic            [           GridW-1:0] image_y1;
+  logic            [           GridW-1:0] column_q;
+  logic            [           GridW-1:0] row_q;
+  logic            [           GridW-1:0] column_end;
+  logic            [           GridW-1:0] row_end;
+  logic                                   column_last;
+  logic                                   row_last;
+  logic            [          CoordW-1:0] tx0_q;
+  logic            [          CoordW-1:0] ty0_q;
+  logic            [          CoordW-1:0] tx1_q;
+  logic            [          CoordW-1:0] ty1_q;
+  logic                                   column_last_q;
+  logic                                   row_last_q;
+  logic            [      TileIndexW-1:0] tile_index_q;
+  logic            [      TileCountW-1:0] tile_count_q;
 
   // Block counts
-  logic                                                    blocks_start;
-  logic                                                    blocks_done;
-  logic          [      TileBlockCountW-1:0]               tile_blocks;
-  logic          [     TileColumnCountW-1:0]               tile_columns;
-  logic          [          BlockIndexW-1:0]               tile_blocks_q;
-  logic          [          FrameBlockW-1:0]               total_blocks_q;
-  logic          [      TileBlockCountW-1:0]               largest_blocks_q;
-  logic                                                    tiles_ok_q;
-  logic          [                NeedW-1:0]               coef_largest_q;
-  logic          [                NeedW-1:0]               coded_frame_q;
-  logic                                                    rings_ok_q;
+  logic                                   blocks_start;
+  logic                                   blocks_done;
+  logic            [ TileBlockCountW-1:0] tile_blocks;
+  logic            [TileColumnCountW-1:0] tile_columns;
+  logic            [     BlockIndexW-1:0] tile_blocks_q;
+  logic            [     FrameBlockW-1:0] total_blocks_q;
+  logic            [ TileBlockCountW-1:0] largest_blocks_q;
+  logic                                   tiles_ok_q;
+  logic            [           NeedW-1:0] coef_largest_q;
+  logic            [           NeedW-1:0] coded_frame_q;
+  logic                                   rings_ok_q;
 
   // Admission cost
-  logic          [                GridW-1:0]               chroma_width;
-  logic          [                GridW+1:0]               width_sum_q;
-  logic          [            TileHeightW:0]               height_q;
-  logic          [                     25:0]               area_q;
-  logic          [                     31:0]               cost_high_q;
-  logic          [                     31:0]               cost_low_q;
-  vtime_t                                                  cost_q;
-  logic          [               RecipW-1:0]               recip;
+  logic            [           GridW-1:0] chroma_width;
+  logic            [           GridW+1:0] width_sum_q;
+  logic            [       TileHeightW:0] height_q;
+  logic            [                25:0] area_q;
+  logic            [                31:0] cost_high_q;
+  logic            [                31:0] cost_low_q;
+  vtime_t                                 cost_q;
+  logic            [          RecipW-1:0] recip;
 
   assign read_fire = ctx_req_valid && ctx_req_ready;
 
@@ -258,72 +255,43 @@ module fj_sched_walker
   assign ctx_req_context = context_q;
   assign ctx_req_word = read_word(issue_q);
 
-  // Channel settings are reset, because the other parts read them before the
-  // channel's first frame
+  // Frame context words. The channel settings are reset, because the other
+  // parts read them before the channel's first frame.
+  assign response_word = read_word(receive_q);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      weight_q <= WeightW'(1);
-      cap_q    <= '0;
-      ring_q   <= '0;
+      settings_q        <= '0;
+      settings_q.weight <= RegCfgSchedWeightWidth'(1);
     end else if (state_q == W_READ && ctx_rsp_valid) begin
-      case (receive_q)
-        5'd5: begin
-          weight_q <= ctx_rsp_data[RegCfgSchedWeightLsb+:WeightW];
-          cap_q    <= ctx_rsp_data[RegCfgSchedCommonCapLsb+:CapW];
-        end
-        5'd6: ring_q.coef_base <= ctx_rsp_data;
-        5'd7: ring_q.coef_size <= ctx_rsp_data;
-        5'd8: ring_q.coded_base <= ctx_rsp_data;
-        5'd9: ring_q.coded_size <= ctx_rsp_data;
-        default: ;
-      endcase
+      settings_q <= coding_load(settings_q, response_word, ctx_rsp_data);
     end
   end
 
-  // Field capture
   always_ff @(posedge clk) begin
     if (state_q == W_READ && ctx_rsp_valid) begin
-      case (receive_q)
-        5'd0: format_word_q <= ctx_rsp_data;
-        5'd1: begin
-          frame_width_q  <= ctx_rsp_data[RegCfgFrameSizeWidthLsb+:CoordW];
-          frame_height_q <= ctx_rsp_data[RegCfgFrameSizeHeightLsb+:CoordW];
-        end
-        5'd2: begin
-          tile_width_q  <= ctx_rsp_data[RegCfgTileSizeWidthLsb+:TileWidthW];
-          tile_height_q <= ctx_rsp_data[RegCfgTileSizeHeightLsb+:TileHeightW];
-        end
-        5'd3: begin
-          image_x_q <= ctx_rsp_data[RegCfgImageOffsetXLsb+:12];
-          image_y_q <= ctx_rsp_data[RegCfgImageOffsetYLsb+:12];
-        end
-        5'd4: begin
-          tile_x_q <= ctx_rsp_data[RegCfgTileOffsetXLsb+:12];
-          tile_y_q <= ctx_rsp_data[RegCfgTileOffsetYLsb+:12];
-        end
-        5'd5, 5'd6, 5'd7, 5'd8, 5'd9: ;
-        5'd10: plane_q[0] <= ctx_rsp_data;
-        5'd11: plane_q[1] <= ctx_rsp_data;
-        5'd12: plane_q[2] <= ctx_rsp_data;
-        5'd13: stride_q[0] <= ctx_rsp_data[StrideW-1:0];
-        5'd14: stride_q[1] <= ctx_rsp_data[StrideW-1:0];
-        5'd15: stride_q[2] <= ctx_rsp_data[StrideW-1:0];
-        5'd16: guard_q <= ctx_rsp_data[RegCfgQuantGuardLsb+:RegCfgQuantGuardWidth];
-        5'd17: precinct_q[3:0] <= ctx_rsp_data;
-        5'd18: precinct_q[5:4] <= ctx_rsp_data[15:0];
-        default: tag_q <= ctx_rsp_data;
-      endcase
+      geometry_q <= geometry_load(geometry_q, response_word, ctx_rsp_data);
+      coding_q   <= coding_load(coding_q, response_word, ctx_rsp_data);
     end
   end
 
+  assign weight_q = WeightW'(settings_q.weight);
+  assign cap_q = CapW'(settings_q.common_cap);
+  assign ring_q = '{
+          coef_base: settings_q.coef_ring_base,
+          coef_size: settings_q.coef_ring_size,
+          coded_base: settings_q.coded_ring_base,
+          coded_size: settings_q.coded_ring_size
+      };
+
   // Configuration decode and checks
-  assign format = format_e'(format_word_q[RegCfgFormatFormatLsb+:RegCfgFormatFormatWidth]);
-  assign depth = format_word_q[RegCfgFormatDepthLsb+:RegCfgFormatDepthWidth];
-  assign mct = mct_e'(format_word_q[RegCfgFormatMctLsb+:RegCfgFormatMctWidth]);
-  assign filter = filter_e'(format_word_q[RegCfgFormatFilterLsb]);
-  assign levels = format_word_q[RegCfgFormatLevelsLsb+:RegCfgFormatLevelsWidth];
-  assign block_32 = format_word_q[RegCfgFormatBlock32Lsb];
-  assign order = format_word_q[RegCfgFormatOrderLsb+:RegCfgFormatOrderWidth];
+  assign format = geometry_q.format;
+  assign depth = geometry_q.depth;
+  assign mct = geometry_q.mct;
+  assign filter = geometry_q.filter;
+  assign levels = geometry_q.levels;
+  assign block_32 = geometry_q.block_32;
+  assign order = geometry_q.order;
 
   always_comb begin
     cfg          = '0;
@@ -345,21 +313,24 @@ module fj_sched_walker
     if (mct == MCT_ICT && filter != FILTER_97) config_ok = 1'b0;
     if (levels > LevelW'(MaxLevels)) config_ok = 1'b0;
     // The reversible path needs two guard bits, so no block exceeds Mb planes
-    if (filter == FILTER_53 && guard_q < RegCfgQuantGuardWidth'(2)) config_ok = 1'b0;
+    if (filter == FILTER_53 && coding_q.guard < RegCfgQuantGuardWidth'(2)) config_ok = 1'b0;
     // A precinct exponent of zero is allowed at resolution 0 only
     for (int r = 1; r <= MaxLevels; r++) begin
-      if (LevelW'(r) <= levels && (precinct_q[r][3:0] == '0 || precinct_q[r][7:4] == '0)) begin
+      if (LevelW'(r) <= levels &&
+          (geometry_q.precincts[r][3:0] == '0 || geometry_q.precincts[r][7:4] == '0)) begin
         config_ok = 1'b0;
       end
     end
     if (order > 3'd4) config_ok = 1'b0;
-    if (frame_width_q == '0 || frame_width_q > CoordW'(4096)) config_ok = 1'b0;
-    if (frame_height_q == '0 || frame_height_q > CoordW'(4096)) config_ok = 1'b0;
-    if (tile_width_q == '0 || tile_width_q > TileWidthW'(1024)) config_ok = 1'b0;
-    if (tile_height_q == '0 || tile_height_q > TileHeightW'(2048)) config_ok = 1'b0;
-    if (tile_x_q > image_x_q || tile_y_q > image_y_q) config_ok = 1'b0;
-    if (GridW'(tile_x_q) + GridW'(tile_width_q) <= GridW'(image_x_q)) config_ok = 1'b0;
-    if (GridW'(tile_y_q) + GridW'(tile_height_q) <= GridW'(image_y_q)) config_ok = 1'b0;
+    if (geometry_q.frame_width == '0 || geometry_q.frame_width > CoordW'(4096)) config_ok = 1'b0;
+    if (geometry_q.frame_height == '0 || geometry_q.frame_height > CoordW'(4096)) config_ok = 1'b0;
+    if (geometry_q.tile_width == '0 || geometry_q.tile_width > TileWidthW'(1024)) config_ok = 1'b0;
+    if (geometry_q.tile_height == '0 || geometry_q.tile_height > TileHeightW'(2048))
+      config_ok = 1'b0;
+    if (geometry_q.tile_x > geometry_q.image_x || geometry_q.tile_y > geometry_q.image_y)
+      config_ok = 1'b0;
+    if (GridW'(geometry_q.tile_x) + GridW'(geometry_q.tile_width) <= image_x0) config_ok = 1'b0;
+    if (GridW'(geometry_q.tile_y) + GridW'(geometry_q.tile_height) <= image_y0) config_ok = 1'b0;
     if (weight_q == '0 || cap_q > CapW'(NumCommonSlots)) config_ok = 1'b0;
     if (ring_q.coef_base[3:0] != '0 || ring_q.coef_size[3:0] != '0) config_ok = 1'b0;
     if (ring_q.coded_base[3:0] != '0 || ring_q.coded_size[3:0] != '0) config_ok = 1'b0;
@@ -370,24 +341,26 @@ module fj_sched_walker
   end
 
   // Tile grid walk, raster order
-  assign image_x1 = GridW'(image_x_q) + GridW'(frame_width_q);
-  assign image_y1 = GridW'(image_y_q) + GridW'(frame_height_q);
-  assign column_end = column_q + GridW'(tile_width_q);
-  assign row_end = row_q + GridW'(tile_height_q);
+  assign image_x0 = GridW'(geometry_q.image_x);
+  assign image_y0 = GridW'(geometry_q.image_y);
+  assign image_x1 = image_x0 + GridW'(geometry_q.frame_width);
+  assign image_y1 = image_y0 + GridW'(geometry_q.frame_height);
+  assign column_end = column_q + GridW'(geometry_q.tile_width);
+  assign row_end = row_q + GridW'(geometry_q.tile_height);
   assign column_last = column_end >= image_x1;
   assign row_last = row_end >= image_y1;
 
   always_ff @(posedge clk) begin
     if (state_q == W_DECIDE || (state_q == W_RINGS && rings_ok_q)) begin
-      column_q     <= GridW'(tile_x_q);
-      row_q        <= GridW'(tile_y_q);
+      column_q     <= GridW'(geometry_q.tile_x);
+      row_q        <= GridW'(geometry_q.tile_y);
       tile_index_q <= '0;
     end else if ((state_q == W_BLOCKS && blocks_done && !admitting_q &&
                   !(column_last_q && row_last_q)) || (state_q == W_OFFER && offer_take)) begin
       tile_index_q <= tile_index_q + 1'b1;
       if (column_last_q) begin
-        column_q <= GridW'(tile_x_q);
-        row_q    <= row_q + GridW'(tile_height_q);
+        column_q <= GridW'(geometry_q.tile_x);
+        row_q    <= row_q + GridW'(geometry_q.tile_height);
       end else begin
         column_q <= column_end;
       end
@@ -396,8 +369,8 @@ module fj_sched_walker
 
   always_ff @(posedge clk) begin
     if (state_q == W_TILE) begin
-      tx0_q         <= CoordW'(column_q > GridW'(image_x_q) ? column_q : GridW'(image_x_q));
-      ty0_q         <= CoordW'(row_q > GridW'(image_y_q) ? row_q : GridW'(image_y_q));
+      tx0_q         <= CoordW'(column_q > image_x0 ? column_q : image_x0);
+      ty0_q         <= CoordW'(row_q > image_y0 ? row_q : image_y0);
       tx1_q         <= CoordW'(column_last ? image_x1 : column_end);
       ty1_q         <= CoordW'(row_last ? image_y1 : row_end);
       column_last_q <= column_last;
@@ -422,7 +395,7 @@ module fj_sched_walker
       .format   (format),
       .levels   (levels),
       .block_32 (block_32),
-      .precincts(precinct_q),
+      .precincts(geometry_q.precincts),
       .done     (blocks_done),
       .blocks   (tile_blocks),
       .columns  (tile_columns)
@@ -492,7 +465,7 @@ module fj_sched_walker
   // Outputs
   assign fail_valid = state_q == W_FAIL;
   assign fail_context = context_q;
-  assign fail_tag = tag_q;
+  assign fail_tag = coding_q.tag;
 
   assign frame_ready = state_q == W_RINGS && rings_ok_q;
   assign frame_context = context_q;
@@ -513,10 +486,10 @@ module fj_sched_walker
     offer.y0               = ty0_q;
     offer.x1               = tx1_q;
     offer.y1               = ty1_q;
-    offer.image_x0         = CoordW'(image_x_q);
-    offer.image_y0         = CoordW'(image_y_q);
-    offer.plane_addr       = plane_q;
-    offer.plane_stride     = stride_q;
+    offer.image_x0         = CoordW'(geometry_q.image_x);
+    offer.image_y0         = CoordW'(geometry_q.image_y);
+    offer.plane_addr       = coding_q.planes;
+    offer.plane_stride     = coding_q.strides;
     offer.blocks           = tile_blocks_q;
     offer.coef_need        = AxiAddrW'(coef_bytes(FrameBlockW'(tile_blocks_q), block_32));
     offer.coded_need       = AxiAddrW'(coded_bytes(FrameBlockW'(tile_blocks_q), block_32));
