@@ -3,6 +3,7 @@
 module fj_rate_context
   import fj_pkg::*;
   import fj_regs_pkg::*;
+  import fj_frame_pkg::*;
   import fj_rate_pkg::*;
   import fj_weight_pkg::*;
 (
@@ -44,23 +45,19 @@ module fj_rate_context
   localparam int unsigned ReadIndexW = 5;
   localparam int unsigned FirstStepRead = 9;
 
-  logic          [ ReadIndexW-1:0]      issue_q;
-  logic          [ ReadIndexW-1:0]      receive_q;
-  logic          [           31:0]      format_word_q;
-  logic          [     CoordW-1:0]      frame_width_q;
-  logic          [     CoordW-1:0]      frame_height_q;
-  logic          [ TileWidthW-1:0]      tile_width_q;
-  logic          [TileHeightW-1:0]      tile_height_q;
-  logic          [           11:0]      image_x_q;
-  logic          [           11:0]      image_y_q;
-  logic          [           11:0]      tile_x_q;
-  logic          [           11:0]      tile_y_q;
-  logic          [    MaxLevels:0][7:0] precincts_q;
-  logic          [           31:0]      budget_q;
-  logic          [           31:0]      sequence_q;
-  step_table_t                          steps_q;
-  weight_table_t                        weights_q;
-  logic          [            2:0]      step_index;
+  logic            [  ReadIndexW-1:0] issue_q;
+  logic            [  ReadIndexW-1:0] receive_q;
+  logic                               request_q;
+  logic                               request_fire;
+  logic            [ContextWordW-1:0] response_word;
+
+  // Depth, colour transform and the low mantissa bits of the steps are not
+  // used here, and neither are the other coding words
+  // verilator lint_off UNUSEDSIGNAL
+  frame_geometry_t                    geometry_q;
+  frame_coding_t                      coding_q;
+  // verilator lint_on UNUSEDSIGNAL
+  weight_table_t                      weights_q;
 
   assign done = fetch && ctx_rd.rsp_valid && receive_q == ReadIndexW'(NumReadWords - 1);
 
@@ -79,58 +76,36 @@ module fj_rate_context
     endcase
   endfunction
 
+  // Context reads. The request comes from a flop with a synchronous reset,
+  // so it rises a cycle after fetch.
+  assign request_fire = request_q && ctx_rd.req_ready;
+
   always_ff @(posedge clk) begin
     if (!rst_n || !fetch) begin
       issue_q   <= '0;
       receive_q <= '0;
+      request_q <= 1'b0;
     end else begin
-      if (ctx_rd.req_valid && ctx_rd.req_ready) issue_q <= issue_q + 1'b1;
+      if (request_fire) issue_q <= issue_q + 1'b1;
       if (ctx_rd.rsp_valid) receive_q <= receive_q + 1'b1;
+      if (request_fire) request_q <= issue_q != ReadIndexW'(NumReadWords - 1);
+      else request_q <= issue_q < ReadIndexW'(NumReadWords);
     end
   end
 
-  assign ctx_rd.req_valid   = rst_n && fetch && issue_q < ReadIndexW'(NumReadWords);
+  assign ctx_rd.req_valid   = request_q;
   assign ctx_rd.req_channel = channel;
   assign ctx_rd.req_context = context_id;
   assign ctx_rd.req_word    = read_word(issue_q);
 
+  assign response_word = read_word(receive_q);
+
   always_ff @(posedge clk) begin
     if (fetch && ctx_rd.rsp_valid) begin
-      case (receive_q)
-        5'd0: format_word_q <= ctx_rd.rsp_data;
-        5'd1: begin
-          frame_width_q  <= ctx_rd.rsp_data[RegCfgFrameSizeWidthLsb+:CoordW];
-          frame_height_q <= ctx_rd.rsp_data[RegCfgFrameSizeHeightLsb+:CoordW];
-        end
-        5'd2: begin
-          tile_width_q  <= ctx_rd.rsp_data[RegCfgTileSizeWidthLsb+:TileWidthW];
-          tile_height_q <= ctx_rd.rsp_data[RegCfgTileSizeHeightLsb+:TileHeightW];
-        end
-        5'd3: begin
-          image_x_q <= ctx_rd.rsp_data[RegCfgImageOffsetXLsb+:12];
-          image_y_q <= ctx_rd.rsp_data[RegCfgImageOffsetYLsb+:12];
-        end
-        5'd4: begin
-          tile_x_q <= ctx_rd.rsp_data[RegCfgTileOffsetXLsb+:12];
-          tile_y_q <= ctx_rd.rsp_data[RegCfgTileOffsetYLsb+:12];
-        end
-        5'd5: precincts_q[3:0] <= ctx_rd.rsp_data;
-        5'd6: precincts_q[MaxLevels:4] <= ctx_rd.rsp_data[15:0];
-        5'd7: budget_q <= ctx_rd.rsp_data;
-        5'd8: sequence_q <= ctx_rd.rsp_data;
-        default: begin
-          steps_q[2*StepKeepW*step_index+:StepKeepW] <= {
-            ctx_rd.rsp_data[StepW-1-:StepExponentW], ctx_rd.rsp_data[StepMantissaW-1-:5]
-          };
-          steps_q[(2*step_index+1)*StepKeepW+:StepKeepW] <= {
-            ctx_rd.rsp_data[2*StepW-1-:StepExponentW], ctx_rd.rsp_data[StepW+StepMantissaW-1-:5]
-          };
-        end
-      endcase
+      geometry_q <= geometry_load(geometry_q, response_word, ctx_rd.rsp_data);
+      coding_q   <= coding_load(coding_q, response_word, ctx_rd.rsp_data);
     end
   end
-
-  assign step_index = 3'(receive_q - ReadIndexW'(FirstStepRead));
 
   // Subband weights, formed once the step words are in: the step's part in
   // the setup cycle and the sum with the subband energy in the next. The
@@ -150,7 +125,13 @@ module fj_rate_context
 
     always_ff @(posedge clk) begin
       if (setup) begin
-        step_part_q <= step_weight(BandGain, steps_q[StepKeepW*b+:StepKeepW]);
+        step_part_q <= step_weight(
+            BandGain,
+            {
+              coding_q.steps[b].exponent,
+              coding_q.steps[b].mantissa[QuantMantissaW-1-:StepKeepW-StepExponentW]
+            }
+        );
       end
       if (setup_q) begin
         if (filter == FILTER_53) weights_q[b] <= '0;
@@ -159,34 +140,35 @@ module fj_rate_context
     end
   end
 
-  assign format    = format_e'(format_word_q[RegCfgFormatFormatLsb+:RegCfgFormatFormatWidth]);
-  assign filter    = filter_e'(format_word_q[RegCfgFormatFilterLsb]);
-  assign levels    = format_word_q[RegCfgFormatLevelsLsb+:RegCfgFormatLevelsWidth];
-  assign block_32  = format_word_q[RegCfgFormatBlock32Lsb];
-  assign layers_m1 = format_word_q[RegCfgFormatLayersM1Lsb+:RegCfgFormatLayersM1Width];
-  assign order = order_e'(format_word_q[RegCfgFormatOrderLsb+:RegCfgFormatOrderWidth]);
-  assign tile_parts = format_word_q[RegCfgFormatTilePartsLsb];
+  assign format     = geometry_q.format;
+  assign filter     = geometry_q.filter;
+  assign levels     = geometry_q.levels;
+  assign block_32   = geometry_q.block_32;
+  assign layers_m1  = geometry_q.last_layer;
+  assign order      = order_e'(geometry_q.order);
+  assign tile_parts = geometry_q.tile_parts;
 
   always_comb begin
     precincts_coded = 1'b0;
     for (int unsigned r = 0; r <= MaxLevels; r++) begin
-      if (LevelW'(r) <= levels && (precincts_q[r][3:0] != 4'hf || precincts_q[r][7:4] != 4'hf)) begin
+      if (LevelW'(r) <= levels &&
+          (geometry_q.precincts[r][3:0] != 4'hf || geometry_q.precincts[r][7:4] != 4'hf)) begin
         precincts_coded = 1'b1;
       end
     end
   end
 
-  assign frame_width     = frame_width_q;
-  assign frame_height    = frame_height_q;
-  assign tile_width      = tile_width_q;
-  assign tile_height     = tile_height_q;
-  assign image_x         = image_x_q;
-  assign image_y         = image_y_q;
-  assign tile_x          = tile_x_q;
-  assign tile_y          = tile_y_q;
-  assign precincts       = precincts_q;
-  assign budget          = budget_q;
-  assign sequence_number = sequence_q;
+  assign frame_width     = geometry_q.frame_width;
+  assign frame_height    = geometry_q.frame_height;
+  assign tile_width      = geometry_q.tile_width;
+  assign tile_height     = geometry_q.tile_height;
+  assign image_x         = geometry_q.image_x;
+  assign image_y         = geometry_q.image_y;
+  assign tile_x          = geometry_q.tile_x;
+  assign tile_y          = geometry_q.tile_y;
+  assign precincts       = geometry_q.precincts;
+  assign budget          = coding_q.budget;
+  assign sequence_number = coding_q.sequence_number;
   assign weights         = weights_q;
 
 endmodule

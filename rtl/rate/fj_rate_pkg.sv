@@ -32,11 +32,8 @@ package fj_rate_pkg;
   // Subband weights of the irreversible path, in the log2 domain
   localparam int unsigned SubbandW = 4;
   localparam int unsigned WeightW = 16;
-  localparam int unsigned StepW = 16;
   localparam int unsigned StepExponentW = 5;
-  localparam int unsigned StepMantissaW = 11;
   localparam int unsigned StepKeepW = StepExponentW + 5;
-  typedef logic [NumSubbands*StepKeepW-1:0] step_table_t;
   typedef logic [NumSubbands-1:0][WeightW-1:0] weight_table_t;
 
   // Byte counts of a frame
