@@ -8,6 +8,7 @@
 module fj_out_intake
   import fj_pkg::*;
   import fj_regs_pkg::*;
+  import fj_frame_pkg::*;
   import fj_out_pkg::*;
 (
     input logic clk,
@@ -44,98 +45,96 @@ module fj_out_intake
   localparam logic [StepW-1:0] StepQcd = 4'd6;
   localparam logic [StepW-1:0] StepQuantLow = 4'd7;
 
-  // Positions of the words in ctx_q
-  localparam int unsigned ReadFormat = 0;
-  localparam int unsigned ReadFrameSize = 1;
-  localparam int unsigned ReadTileSize = 2;
-  localparam int unsigned ReadImageOffset = 3;
-  localparam int unsigned ReadTileOffset = 4;
-  localparam int unsigned ReadPrecinct0 = 5;
-  localparam int unsigned ReadPrecinct1 = 6;
-  localparam int unsigned ReadQuant = 7;
+  // Read positions of the words after QUANT
   localparam int unsigned ReadQstep0 = 8;
   localparam int unsigned ReadRingBase = 16;
   localparam int unsigned ReadRingSize = 17;
-  localparam int unsigned ReadTag = 18;
 
   // Frame state
-  channel_t                            channel_q;
-  context_t                            context_q;
-  logic                                header_active_q;
-  logic                                header_done_q;
-  logic                                eoc_sent_q;
-  logic        [       StepW-1:0]      step_q;
-  logic        [            31:0]      tile_bytes_q;
-  logic        [             7:0]      part_index_q;
-  logic        [             7:0]      part_count_q;
-  logic                                part_closed_q;
-  logic                                close_part;
-  logic        [            31:0]      frame_bytes_q;
-  logic        [ NumChannels-1:0]      busy_q;
+  channel_t                                channel_q;
+  context_t                                context_q;
+  logic                                    header_active_q;
+  logic                                    header_done_q;
+  logic                                    eoc_sent_q;
+  logic            [       StepW-1:0]      step_q;
+  logic            [            31:0]      tile_bytes_q;
+  logic            [             7:0]      part_index_q;
+  logic            [             7:0]      part_count_q;
+  logic                                    part_closed_q;
+  logic                                    close_part;
+  logic            [            31:0]      frame_bytes_q;
+  logic            [ NumChannels-1:0]      busy_q;
 
   // Context reads
-  logic                                reading_q;
-  logic        [  ReadIndexW-1:0]      request_index_q;
-  logic        [  ReadIndexW-1:0]      response_index_q;
-  logic                                context_done_q;
-  logic        [ContextDataW-1:0]      ctx_q             [ContextReads];
-  logic        [ContextWordW-1:0]      request_word;
+  logic                                    reading_q;
+  logic            [  ReadIndexW-1:0]      request_index_q;
+  logic            [  ReadIndexW-1:0]      response_index_q;
+  logic                                    context_done_q;
+  logic            [ContextWordW-1:0]      request_word;
+  logic            [ContextWordW-1:0]      response_word;
+  // Only the header fields, the ring and the tag are read here
+  // verilator lint_off UNUSEDSIGNAL
+  frame_geometry_t                         geometry_q;
+  frame_coding_t                           coding_q;
+  // verilator lint_on UNUSEDSIGNAL
 
   // Item register
-  logic                                item_valid_q;
-  item_t                               item_q;
-  logic                                item_free;
-  logic                                emit;
-  logic                                take;
-  logic                                frame_start;
-  logic                                begin_header;
-  logic                                header_step;
-  logic                                add_tile;
-  logic                                start_tile;
-  logic                                send_eoc;
-  logic                                frame_end;
-  item_t                               next_item;
+  logic                                    item_valid_q;
+  item_t                                   item_q;
+  logic                                    item_free;
+  logic                                    emit;
+  logic                                    take;
+  logic                                    frame_start;
+  logic                                    begin_header;
+  logic                                    header_step;
+  logic                                    add_tile;
+  logic                                    start_tile;
+  logic                                    send_eoc;
+  logic                                    frame_end;
+  item_t                                   next_item;
 
   // Header fields
-  logic        [             1:0]      format;
-  logic        [             3:0]      depth;
-  logic                                colour_transform;
-  logic                                reversible_colour;
-  logic                                reversible;
-  logic        [      LevelW-1:0]      levels;
-  logic        [             2:0]      guard;
-  logic                                three_components;
-  logic        [            31:0]      xsiz;
-  logic        [            31:0]      ysiz;
-  logic        [             7:0]      component_size;
-  logic        [             7:0]      chroma_xr;
-  logic        [             7:0]      block_exponent;
-  logic        [             7:0]      layers;
-  logic        [             7:0]      order;
-  logic        [             7:0][7:0] precincts;
-  logic                                precincts_coded;
-  logic        [             4:0]      subbands;
-  logic        [             5:0]      quant_bytes;
-  logic        [            31:0][7:0] quant;
-  beat_bytes_t                         segment;
-  logic        [ ChunkCountW-1:0]      segment_count;
+  logic            [             1:0]      format;
+  logic            [             3:0]      depth;
+  logic                                    colour_transform;
+  logic                                    reversible_colour;
+  logic                                    reversible;
+  logic            [      LevelW-1:0]      levels;
+  logic            [             2:0]      guard;
+  logic                                    three_components;
+  logic            [            31:0]      xsiz;
+  logic            [            31:0]      ysiz;
+  logic            [             7:0]      component_size;
+  logic            [             7:0]      chroma_xr;
+  logic            [             7:0]      block_exponent;
+  logic            [             7:0]      layers;
+  logic            [             7:0]      order;
+  logic                                    precincts_coded;
+  logic            [             4:0]      subbands;
+  logic            [             5:0]      quant_bytes;
+  logic            [            31:0][7:0] quant;
+  beat_bytes_t                             segment;
+  logic            [ ChunkCountW-1:0]      segment_count;
 
   // -------------------------------------------------------------------------
   // Context reads, FORMAT to QUANT, QSTEP0 to QSTEP7, ring base and size, TAG
 
-  always_comb begin
-    if (request_index_q < ReadIndexW'(ReadQstep0)) begin
-      request_word = ContextWordW'(request_index_q);
-    end else if (request_index_q < ReadIndexW'(ReadRingBase)) begin
-      request_word = FcQstep0 + ContextWordW'(request_index_q - ReadIndexW'(ReadQstep0));
-    end else if (request_index_q == ReadIndexW'(ReadRingBase)) begin
-      request_word = FcOutRingBase;
-    end else if (request_index_q == ReadIndexW'(ReadRingSize)) begin
-      request_word = FcOutRingSize;
+  function automatic logic [ContextWordW-1:0] read_word(input logic [ReadIndexW-1:0] index);
+    if (index < ReadIndexW'(ReadQstep0)) begin
+      read_word = ContextWordW'(index);
+    end else if (index < ReadIndexW'(ReadRingBase)) begin
+      read_word = FcQstep0 + ContextWordW'(index - ReadIndexW'(ReadQstep0));
+    end else if (index == ReadIndexW'(ReadRingBase)) begin
+      read_word = FcOutRingBase;
+    end else if (index == ReadIndexW'(ReadRingSize)) begin
+      read_word = FcOutRingSize;
     end else begin
-      request_word = FcTag;
+      read_word = FcTag;
     end
-  end
+  endfunction
+
+  assign request_word  = read_word(request_index_q);
+  assign response_word = read_word(response_index_q);
 
   assign ctx_rd.req_valid   = reading_q;
   assign ctx_rd.req_channel = channel_q;
@@ -168,42 +167,41 @@ module fj_out_intake
   end
 
   always_ff @(posedge clk) begin
-    if (ctx_rd.rsp_valid) ctx_q[response_index_q] <= ctx_rd.rsp_data;
+    if (ctx_rd.rsp_valid) begin
+      geometry_q <= geometry_load(geometry_q, response_word, ctx_rd.rsp_data);
+      coding_q   <= coding_load(coding_q, response_word, ctx_rd.rsp_data);
+    end
   end
 
   // -------------------------------------------------------------------------
   // Header fields
 
-  assign format = ctx_q[ReadFormat][RegCfgFormatFormatLsb+:RegCfgFormatFormatWidth];
-  assign depth = ctx_q[ReadFormat][RegCfgFormatDepthLsb+:RegCfgFormatDepthWidth];
-  assign colour_transform = ctx_q[ReadFormat][RegCfgFormatMctLsb+:RegCfgFormatMctWidth] != '0;
-  assign reversible_colour = ctx_q[ReadFormat][RegCfgFormatMctLsb+:RegCfgFormatMctWidth] == MCT_RCT;
-  assign reversible = ctx_q[ReadFormat][RegCfgFormatFilterLsb] == FILTER_53;
-  assign guard = ctx_q[ReadQuant][RegCfgQuantGuardLsb+:RegCfgQuantGuardWidth];
+  assign format = geometry_q.format;
+  assign depth = geometry_q.depth;
+  assign colour_transform = geometry_q.mct != MCT_NONE;
+  assign reversible_colour = geometry_q.mct == MCT_RCT;
+  assign reversible = geometry_q.filter == FILTER_53;
+  assign guard = coding_q.guard;
   assign three_components = format != FORMAT_MONO;
   assign component_size = {4'd0, depth - 4'd1};
   assign chroma_xr = format == FORMAT_YUV422 ? 8'd2 : 8'd1;
-  assign block_exponent = ctx_q[ReadFormat][RegCfgFormatBlock32Lsb] ? 8'd3 : 8'd4;
-  assign layers = 8'(ctx_q[ReadFormat][RegCfgFormatLayersM1Lsb+:RegCfgFormatLayersM1Width]) + 8'd1;
-  assign order = 8'(ctx_q[ReadFormat][RegCfgFormatOrderLsb+:RegCfgFormatOrderWidth]);
+  assign block_exponent = geometry_q.block_32 ? 8'd3 : 8'd4;
+  assign layers = 8'(geometry_q.last_layer) + 8'd1;
+  assign order = 8'(geometry_q.order);
 
   // A level count past the maximum is rejected at frame start and never gets here
   always_comb begin
-    levels = ctx_q[ReadFormat][RegCfgFormatLevelsLsb+:RegCfgFormatLevelsWidth];
+    levels = geometry_q.levels;
     if (levels > LevelW'(MaxLevels)) levels = LevelW'(MaxLevels);
   end
 
-  assign xsiz = 32'(ctx_q[ReadImageOffset][RegCfgImageOffsetXLsb+:RegCfgImageOffsetXWidth]) +
-      32'(ctx_q[ReadFrameSize][RegCfgFrameSizeWidthLsb+:RegCfgFrameSizeWidthWidth]);
-  assign ysiz = 32'(ctx_q[ReadImageOffset][RegCfgImageOffsetYLsb+:RegCfgImageOffsetYWidth]) +
-      32'(ctx_q[ReadFrameSize][RegCfgFrameSizeHeightLsb+:RegCfgFrameSizeHeightWidth]);
-
-  assign precincts = {ctx_q[ReadPrecinct1], ctx_q[ReadPrecinct0]};
+  assign xsiz = 32'(geometry_q.image_x) + 32'(geometry_q.frame_width);
+  assign ysiz = 32'(geometry_q.image_y) + 32'(geometry_q.frame_height);
 
   always_comb begin
     precincts_coded = 1'b0;
     for (int r = 0; r <= MaxLevels; r++) begin
-      if (LevelW'(r) <= levels && precincts[r] != 8'hff) precincts_coded = 1'b1;
+      if (LevelW'(r) <= levels && geometry_q.precincts[r] != 8'hff) precincts_coded = 1'b1;
     end
   end
 
@@ -220,7 +218,7 @@ module fj_out_intake
       logic [15:0] step;
       gain = s == 0 ? 2'd0 : ((s - 1) % 3 == 2 ? 2'd2 : 2'd1);
       exponent = 5'(depth) + 5'(gain) + 5'(reversible_colour);
-      step = ctx_q[ReadQstep0+s/2][16*(s%2)+:16];
+      step = coding_q.steps[s];
       if (reversible) begin
         quant[s] = {exponent, 3'd0};
       end else begin
@@ -247,28 +245,22 @@ module fj_out_intake
         segment_count  = ChunkCountW'(16);
       end
       StepSizeOffsets: begin
-        segment[3:0] =
-            big32(32'(ctx_q[ReadImageOffset][RegCfgImageOffsetXLsb+:RegCfgImageOffsetXWidth]));
-        segment[7:4] =
-            big32(32'(ctx_q[ReadImageOffset][RegCfgImageOffsetYLsb+:RegCfgImageOffsetYWidth]));
-        segment[11:8] =
-            big32(32'(ctx_q[ReadTileSize][RegCfgTileSizeWidthLsb+:RegCfgTileSizeWidthWidth]));
-        segment[15:12] =
-            big32(32'(ctx_q[ReadTileSize][RegCfgTileSizeHeightLsb+:RegCfgTileSizeHeightWidth]));
-        segment_count = ChunkCountW'(16);
+        segment[3:0]   = big32(32'(geometry_q.image_x));
+        segment[7:4]   = big32(32'(geometry_q.image_y));
+        segment[11:8]  = big32(32'(geometry_q.tile_width));
+        segment[15:12] = big32(32'(geometry_q.tile_height));
+        segment_count  = ChunkCountW'(16);
       end
       StepSizeComponents: begin
-        segment[3:0] =
-            big32(32'(ctx_q[ReadTileOffset][RegCfgTileOffsetXLsb+:RegCfgTileOffsetXWidth]));
-        segment[7:4] =
-            big32(32'(ctx_q[ReadTileOffset][RegCfgTileOffsetYLsb+:RegCfgTileOffsetYWidth]));
-        segment[9:8] = big16(three_components ? 16'd3 : 16'd1);
-        segment[10] = component_size;
-        segment[11] = 8'd1;
-        segment[12] = 8'd1;
-        segment[13] = component_size;
-        segment[14] = chroma_xr;
-        segment[15] = 8'd1;
+        segment[3:0]  = big32(32'(geometry_q.tile_x));
+        segment[7:4]  = big32(32'(geometry_q.tile_y));
+        segment[9:8]  = big16(three_components ? 16'd3 : 16'd1);
+        segment[10]   = component_size;
+        segment[11]   = 8'd1;
+        segment[12]   = 8'd1;
+        segment[13]   = component_size;
+        segment[14]   = chroma_xr;
+        segment[15]   = 8'd1;
         segment_count = three_components ? ChunkCountW'(16) : ChunkCountW'(13);
       end
       StepSizeLast: begin
@@ -292,7 +284,7 @@ module fj_out_intake
         segment_count = ChunkCountW'(14);
       end
       StepPrecincts: begin
-        segment[7:0]  = precincts;
+        segment[MaxLevels:0] = geometry_q.precincts;
         segment_count = precincts_coded ? ChunkCountW'(levels) + 1'b1 : '0;
       end
       StepQcd: begin
@@ -358,9 +350,9 @@ module fj_out_intake
             start_tile = item_free;
           end else if (context_done_q && !busy_q[channel_q]) begin
             next_item.kind = ITEM_BEGIN;
-            next_item.base = {ctx_q[ReadRingBase][AxiAddrW-1:LaneW], LaneW'(0)};
+            next_item.base = {coding_q.out_ring_base[AxiAddrW-1:LaneW], LaneW'(0)};
             next_item.size_less_beat =
-                {ctx_q[ReadRingSize][OffsetW-1:LaneW], LaneW'(0)} - OffsetW'(BeatBytes);
+                {coding_q.out_ring_size[OffsetW-1:LaneW], LaneW'(0)} - OffsetW'(BeatBytes);
             next_item.offset = write_pointer[channel_q];
             emit = item_free;
             begin_header = item_free;
@@ -410,7 +402,7 @@ module fj_out_intake
           next_item.wrote          = header_done_q;
           next_item.offset         = write_pointer[channel_q];
           next_item.length         = frame_bytes_q;
-          next_item.tag            = ctx_q[ReadTag];
+          next_item.tag            = coding_q.tag;
           if (header_done_q && !eoc_sent_q) begin
             next_item.kind      = ITEM_BYTES;
             next_item.data[1:0] = big16(16'hffd9);
