@@ -8,6 +8,7 @@
 module fj_cbuild_spill_steps
   import fj_pkg::*;
   import fj_regs_pkg::*;
+  import fj_frame_pkg::*;
   import fj_cbuild_spill_pkg::*;
 (
     input  logic                                      clk,
@@ -28,34 +29,38 @@ module fj_cbuild_spill_steps
   localparam int unsigned FetchWords = StepWords + 3;
   localparam int unsigned PrecinctFirst = StepWords + 1;
   localparam int unsigned FetchCountW = $clog2(FetchWords + 1);
-  localparam logic [RecipRemainderW-1:0] RemainderStart = RecipRemainderW'(1 << (StepMantissaW - 1));
+  localparam logic [RecipRemainderW-1:0] RemainderStart = RecipRemainderW'(1 << (QuantMantissaW - 1));
 
   // Words of the last frame context read
-  logic                                        words_valid_q;
-  channel_t                                    words_channel_q;
-  context_t                                    words_context_q;
-  logic     [     GuardW-1:0]                  guard_q;
-  logic     [NumSubbands-1:0][      StepW-1:0] step_q;
-  logic     [    MaxLevels:0][            7:0] precinct_q;
+  logic                                                words_valid_q;
+  channel_t                                            words_channel_q;
+  context_t                                            words_context_q;
+  logic            [ContextWordW-1:0]                  request_word;
+  logic            [ContextWordW-1:0]                  response_word;
+  // Only the precincts, the guard bits and the steps are read here
+  // verilator lint_off UNUSEDSIGNAL
+  frame_geometry_t                                     geometry_q;
+  frame_coding_t                                       coding_q;
+  // verilator lint_on UNUSEDSIGNAL
 
-  logic                                        hit;
-  logic                                        claim;
-  logic                                        claimed_q;
-  logic                                        fetch_start;
-  logic                                        fetch_active_q;
-  logic     [FetchCountW-1:0]                  request_count_q;
-  logic     [FetchCountW-1:0]                  response_count_q;
-  logic                                        response_last;
+  logic                                                hit;
+  logic                                                claim;
+  logic                                                claimed_q;
+  logic                                                fetch_start;
+  logic                                                fetch_active_q;
+  logic            [ FetchCountW-1:0]                  request_count_q;
+  logic            [ FetchCountW-1:0]                  response_count_q;
+  logic                                                response_last;
 
-  logic                                        divide_pending_q;
-  logic                                        divide_start;
-  logic                                        divide_active_q;
-  logic     [RecipCountW-1:0]                  divide_count_q;
-  logic                                        divide_last;
-  logic                                        ready_q;
-  logic     [NumSubbands-1:0][     RecipW-1:0] quotient_q;
-  logic     [NumSubbands-1:0][QuantShiftW-1:0] shift_q;
-  logic     [NumSubbands-1:0][     PlaneW-1:0] planes_q;
+  logic                                                divide_pending_q;
+  logic                                                divide_start;
+  logic                                                divide_active_q;
+  logic            [ RecipCountW-1:0]                  divide_count_q;
+  logic                                                divide_last;
+  logic                                                ready_q;
+  logic            [ NumSubbands-1:0][     RecipW-1:0] quotient_q;
+  logic            [ NumSubbands-1:0][QuantShiftW-1:0] shift_q;
+  logic            [ NumSubbands-1:0][     PlaneW-1:0] planes_q;
 
   // Claim of the presented tile. A claim waits until the table of the tile
   // before it is formed, because the dividers read the step words.
@@ -79,12 +84,16 @@ module fj_cbuild_spill_steps
   assign ctx_rd.req_channel = words_channel_q;
   assign ctx_rd.req_context = words_context_q;
 
-  always_comb begin
-    if (request_count_q == '0) ctx_rd.req_word = FcQuant;
-    else if (request_count_q == FetchCountW'(PrecinctFirst)) ctx_rd.req_word = FcPrecinct0;
-    else if (request_count_q == FetchCountW'(PrecinctFirst + 1)) ctx_rd.req_word = FcPrecinct1;
-    else ctx_rd.req_word = FcQstep0 + ContextWordW'(request_count_q - 1'b1);
-  end
+  function automatic logic [ContextWordW-1:0] fetch_word(input logic [FetchCountW-1:0] count);
+    if (count == '0) fetch_word = FcQuant;
+    else if (count == FetchCountW'(PrecinctFirst)) fetch_word = FcPrecinct0;
+    else if (count == FetchCountW'(PrecinctFirst + 1)) fetch_word = FcPrecinct1;
+    else fetch_word = FcQstep0 + ContextWordW'(count - 1'b1);
+  endfunction
+
+  assign request_word = fetch_word(request_count_q);
+  assign response_word = fetch_word(response_count_q);
+  assign ctx_rd.req_word = request_word;
   assign response_last = ctx_rd.rsp_valid && response_count_q == FetchCountW'(FetchWords - 1);
 
   always_ff @(posedge clk) begin
@@ -114,23 +123,14 @@ module fj_cbuild_spill_steps
       words_context_q <= tile_context;
     end
     if (fetch_active_q && ctx_rd.rsp_valid) begin
-      if (response_count_q == '0) guard_q <= ctx_rd.rsp_data[RegCfgQuantGuardLsb+:GuardW];
-      for (int k = 0; k < StepWords; k++) begin
-        if (response_count_q == FetchCountW'(k + 1)) begin
-          step_q[2*k]   <= ctx_rd.rsp_data[StepW-1:0];
-          step_q[2*k+1] <= ctx_rd.rsp_data[2*StepW-1:StepW];
-        end
-      end
-      if (response_count_q == FetchCountW'(PrecinctFirst)) precinct_q[3:0] <= ctx_rd.rsp_data;
-      if (response_count_q == FetchCountW'(PrecinctFirst + 1)) begin
-        precinct_q[MaxLevels:4] <= ctx_rd.rsp_data[8*(MaxLevels-3)-1:0];
-      end
+      geometry_q <= geometry_load(geometry_q, response_word, ctx_rd.rsp_data);
+      coding_q   <= coding_load(coding_q, response_word, ctx_rd.rsp_data);
     end
   end
 
   // The presented tile may be taken once its frame's words stand
   assign words_ready = claimed_q && words_valid_q;
-  assign precincts = precinct_q;
+  assign precincts = geometry_q.precincts;
 
   // Division sequence of the taken tile
   assign divide_start = divide_pending_q && words_valid_q;
@@ -166,19 +166,19 @@ module fj_cbuild_spill_steps
   for (genvar b = 0; b < NumSubbands; b++) begin : g_subband
     localparam int unsigned Gain = b == 0 ? 0 : b % 3 == 0 ? 2 : 1;
 
-    logic [     StepExponentW-1:0] exponent;
-    logic [   RecipRemainderW-1:0] divisor;
-    logic [     RecipRemainderW:0] doubled;
-    logic [     RecipRemainderW:0] difference;
-    logic [   RecipRemainderW-1:0] remainder_q;
-    logic [GuardW+StepExponentW:0] planes_plus_one;
+    logic [     QuantExponentW-1:0] exponent;
+    logic [    RecipRemainderW-1:0] divisor;
+    logic [      RecipRemainderW:0] doubled;
+    logic [      RecipRemainderW:0] difference;
+    logic [    RecipRemainderW-1:0] remainder_q;
+    logic [GuardW+QuantExponentW:0] planes_plus_one;
 
-    assign exponent = step_q[b][StepW-1-:StepExponentW];
-    assign divisor = {1'b1, step_q[b][StepMantissaW-1:0]};
+    assign exponent = coding_q.steps[b].exponent;
+    assign divisor = {1'b1, coding_q.steps[b].mantissa};
     assign doubled = {remainder_q, 1'b0};
     assign difference = doubled - {1'b0, divisor};
-    assign planes_plus_one = (GuardW + StepExponentW + 1)'(guard_q) +
-        (GuardW + StepExponentW + 1)'(exponent);
+    assign planes_plus_one = (GuardW + QuantExponentW + 1)'(coding_q.guard) +
+        (GuardW + QuantExponentW + 1)'(exponent);
 
     always_ff @(posedge clk) begin
       if (divide_start) begin
@@ -186,7 +186,7 @@ module fj_cbuild_spill_steps
         quotient_q[b] <= '0;
         shift_q[b]    <= QuantShiftW'(QuantShiftBase + Gain) - QuantShiftW'(exponent);
         if (planes_plus_one == '0) planes_q[b] <= '0;
-        else if (planes_plus_one > (GuardW + StepExponentW + 1)'(MagW + 1))
+        else if (planes_plus_one > (GuardW + QuantExponentW + 1)'(MagW + 1))
           planes_q[b] <= PlaneW'(MagW);
         else planes_q[b] <= PlaneW'(planes_plus_one - 1'b1);
       end else if (divide_active_q) begin
