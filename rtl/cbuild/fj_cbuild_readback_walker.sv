@@ -10,6 +10,8 @@
 module fj_cbuild_readback_walker
   import fj_pkg::*;
   import fj_cbuild_readback_pkg::*;
+  import fj_cbuild_spill_pkg::resolution_grid;
+  import fj_cbuild_spill_pkg::resolution_slot;
 (
     input  logic                              clk,
     input  logic                              rst_n,
@@ -201,8 +203,8 @@ module fj_cbuild_readback_walker
 
   always_ff @(posedge clk) begin
     if (state_q == WALK_SUM) begin
-      grid_q <= fj_cbuild_spill_pkg::resolution_grid(
-          tile_q.precincts[resolution_q], resolution_q == '0, tile_q.block_32
+      grid_q <= resolution_grid(
+          tile_q.precincts[resolution_slot(resolution_q)], resolution_q == '0, tile_q.block_32
       );
       level_q <= level;
       sum_x0_q <= SumW'(comp_x0) + round_x;

@@ -169,7 +169,7 @@ module fj_cbuild_spill_geometry
     end
   end
 
-  assign grid = grid_q[resolution_q];
+  assign grid = grid_q[resolution_slot(resolution_q)];
   assign grids = grid_q;
 
   // Stage 0. The band at level l starts at ceil((tc - 2^(l-1) * o) / 2^l),

@@ -204,7 +204,7 @@ module fj_cbuild_spill_pack
 
   // Column straddle, split into two one-word pieces
   assign lookup_id = {a_component_q, a_index_q};
-  assign a_grid = grids[a_resolution_q];
+  assign a_grid = grids[resolution_slot(a_resolution_q)];
   assign a_mask_x = 6'((7'd1 << a_grid.block_x) - 1'b1);
   assign a_column_x = a_x_q[5:0] + lookup_entry.x_offset[5:0];
   assign straddle = a_two_q && (a_column_x & a_mask_x) == a_mask_x;
