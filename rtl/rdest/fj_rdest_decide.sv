@@ -11,6 +11,7 @@
 module fj_rdest_decide
   import fj_pkg::*;
   import fj_regs_pkg::*;
+  import fj_frame_pkg::*;
   import fj_rdest_pkg::*;
   import fj_weight_pkg::*;
 (
@@ -71,130 +72,127 @@ module fj_rdest_decide
   localparam int unsigned PriorWords = 3;
   localparam int unsigned WordIndexW = 3;
   localparam int unsigned WalkStages = 8;
-  localparam int unsigned LoadFormat = 0;
-  localparam int unsigned LoadQuant = 1;
-  localparam int unsigned LoadThreshold = 2;
-  localparam int unsigned LoadLayerOffset = 3;
-  localparam int unsigned LoadSched = 4;
-  localparam int unsigned LoadBudget = 5;
-  localparam int unsigned LoadFlags = 6;
   localparam int unsigned MbW = 6;
   localparam logic [WorkW-1:0] WorkMax = '1;
 
-  state_e                                          state_q;
+  state_e                                            state_q;
 
   // Block under decision
-  logic          [          PortW-1:0]             port_q;
-  logic          [          PortW-1:0]             last_port_q;
-  logic          [   NumFillPorts-1:0]             port_wait_q;
-  logic          [          SlotW-1:0]             slot_q;
+  logic            [          PortW-1:0]             port_q;
+  logic            [          PortW-1:0]             last_port_q;
+  logic            [   NumFillPorts-1:0]             port_wait_q;
+  logic            [          SlotW-1:0]             slot_q;
   // The block's tile_last_block and component, and the frame's sequence
   // number and budget are not needed for the decision
   /* verilator lint_off UNUSEDSIGNAL */
-  block_info_t                                     info_q;
-  frame_params_t                                   params_q;
+  block_info_t                                       info_q;
+  frame_params_t                                     params_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic          [   ContextDataW-1:0]             step_word_q;
-  logic          [         PlaneW-1:0]             planes_q;
-  logic          [          AreaW-1:0]             area_q;
-  logic          [       SubbandW-1:0]             subband_q;
+  logic            [   ContextDataW-1:0]             step_word_q;
+  logic            [         PlaneW-1:0]             planes_q;
+  logic            [          AreaW-1:0]             area_q;
+  logic            [       SubbandW-1:0]             subband_q;
 
   // Port choice
-  logic          [   NumFillPorts-1:0]             eligible;
-  logic          [          PortW-1:0]             pick;
+  logic            [   NumFillPorts-1:0]             eligible;
+  logic            [          PortW-1:0]             pick;
 
   // Frame-context reads
-  logic          [     WordIndexW-1:0]             request_index_q;
-  logic          [     WordIndexW-1:0]             response_index_q;
-  logic          [     WordIndexW-1:0]             burst_words;
-  logic                                            bursting;
-  logic                                            burst_done;
-  logic          [   ContextWordW-1:0]             request_word;
-  logic          [   ContextDataW-1:0]             sequence_word_q;
-  logic          [   ContextDataW-1:0]             load_word_q         [     LoadWords];
+  logic            [     WordIndexW-1:0]             request_index_q;
+  logic            [     WordIndexW-1:0]             response_index_q;
+  logic            [     WordIndexW-1:0]             burst_words;
+  logic                                              bursting;
+  logic                                              burst_done;
+  logic            [   ContextWordW-1:0]             request_word;
+  logic            [   ContextWordW-1:0]             response_word;
+  logic            [   ContextDataW-1:0]             sequence_word_q;
+  // The frame's settings and the threshold words of the frame before, of
+  // which only the fields below are read
+  // verilator lint_off UNUSEDSIGNAL
+  frame_geometry_t                                   geometry_q;
+  frame_coding_t                                     coding_q;
+  frame_coding_t                                     prior_q;
+  // verilator lint_on UNUSEDSIGNAL
 
   // Frame before, while it is in flight
-  logic          [      SequenceW-1:0]             previous_sequence_q;
-  logic                                            prior_valid_q;
-  logic          [      SequenceW-1:0]             prior_sequence_q;
-  logic          [   ContextDataW-1:0]             prior_threshold_q;
-  logic                                            prior_flag_q;
+  logic            [      SequenceW-1:0]             previous_sequence_q;
+  logic                                              prior_valid_q;
 
   // Per-block settings
-  logic signed   [LayerThresholdW-1:0]             layer_threshold_q   [     MaxLayers];
-  logic signed   [        WeightW-1:0]             weight_q;
-  logic signed   [        WeightW-1:0]             step_weight_q;
-  logic signed   [        WeightW-1:0]             energy_q;
+  logic signed     [LayerThresholdW-1:0]             layer_threshold_q   [     MaxLayers];
+  logic signed     [        WeightW-1:0]             weight_q;
+  logic signed     [        WeightW-1:0]             step_weight_q;
+  logic signed     [        WeightW-1:0]             energy_q;
   // Only the top five mantissa bits reach the weight
   /* verilator lint_off UNUSEDSIGNAL */
-  logic          [          StepW-1:0]             step_field;
+  quant_step_t                                       step;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic signed   [            MbW-1:0]             gain_less_exponent;
-  logic signed   [          RoomW-1:0]             cap_less_area_q;
-  logic          [         PlaneW-1:0]             zero_planes_q;
-  logic                                            reversible_q;
-  logic                                            cap_zero_q;
-  logic          [            MbW-1:0]             band_gain;
-  logic          [            MbW-1:0]             band_exponent;
-  logic          [            MbW-1:0]             magnitude_bits;
+  logic signed     [            MbW-1:0]             gain_less_exponent;
+  logic signed     [          RoomW-1:0]             cap_less_area_q;
+  logic            [         PlaneW-1:0]             zero_planes_q;
+  logic                                              reversible_q;
+  logic                                              cap_zero_q;
+  logic            [            MbW-1:0]             band_gain;
+  logic            [            MbW-1:0]             band_exponent;
+  logic            [            MbW-1:0]             magnitude_bits;
 
   // Walk issue
-  logic          [         PlaneW-2:0]             walk_plane_q;
+  logic            [         PlaneW-2:0]             walk_plane_q;
 
   // Walk pipeline
-  logic          [     WalkStages-1:1]             stage_valid_q;
-  logic          [         PlaneW-2:0]             plane_q             [1:WalkStages-1];
-  logic          [     WalkStages-1:1]             stage_last_q;
-  logic          [         CountW-1:0]             nsig1_q;
-  logic signed   [     PlaneDistW-1:0]             dist1_q;
-  logic          [         CountW-1:0]             above_q;
-  logic          [         CountW-1:0]             nsig2_q;
-  logic          [         CountW-1:0]             nref2_q;
-  logic          [         CountW-1:0]             nzero2_q;
-  logic signed   [     PlaneDistW-1:0]             dist2_q;
-  logic          [          BitsW-1:0]             bits3_q;
-  logic          [     PlaneWorkW-1:0]             work3_q;
-  logic signed   [     PlaneDistW-1:0]             dist3_q;
-  logic          [          BitsW-1:0]             bits4_q;
-  logic          [     PlaneDistW-1:0]             dist4_q;
-  logic                                            positive4_q;
-  logic          [      ExponentW-1:0]             dist_exponent4_q;
-  logic          [      ExponentW-1:0]             bits_exponent4_q;
-  logic          [     PlaneWorkW-1:0]             work4_q;
-  logic          [          Log2W-1:0]             dist_log5_q;
-  logic          [          Log2W-1:0]             bits_log5_q;
-  logic                                            positive5_q;
-  logic          [     PlaneWorkW-1:0]             work5_q;
-  logic signed   [         SlopeW-1:0]             slope6_q;
-  logic          [     PlaneWorkW-1:0]             work6_q;
-  logic          [      MaxLayers-1:0]             pass7_q;
-  logic          [     PlaneWorkW-1:0]             work7_q;
-  logic          [      JobTotalW-1:0]             area_work7_q;
-  logic signed   [          RoomW-1:0]             fresh_room7_q;
+  logic            [     WalkStages-1:1]             stage_valid_q;
+  logic            [         PlaneW-2:0]             plane_q             [1:WalkStages-1];
+  logic            [     WalkStages-1:1]             stage_last_q;
+  logic            [         CountW-1:0]             nsig1_q;
+  logic signed     [     PlaneDistW-1:0]             dist1_q;
+  logic            [         CountW-1:0]             above_q;
+  logic            [         CountW-1:0]             nsig2_q;
+  logic            [         CountW-1:0]             nref2_q;
+  logic            [         CountW-1:0]             nzero2_q;
+  logic signed     [     PlaneDistW-1:0]             dist2_q;
+  logic            [          BitsW-1:0]             bits3_q;
+  logic            [     PlaneWorkW-1:0]             work3_q;
+  logic signed     [     PlaneDistW-1:0]             dist3_q;
+  logic            [          BitsW-1:0]             bits4_q;
+  logic            [     PlaneDistW-1:0]             dist4_q;
+  logic                                              positive4_q;
+  logic            [      ExponentW-1:0]             dist_exponent4_q;
+  logic            [      ExponentW-1:0]             bits_exponent4_q;
+  logic            [     PlaneWorkW-1:0]             work4_q;
+  logic            [          Log2W-1:0]             dist_log5_q;
+  logic            [          Log2W-1:0]             bits_log5_q;
+  logic                                              positive5_q;
+  logic            [     PlaneWorkW-1:0]             work5_q;
+  logic signed     [         SlopeW-1:0]             slope6_q;
+  logic            [     PlaneWorkW-1:0]             work6_q;
+  logic            [      MaxLayers-1:0]             pass7_q;
+  logic            [     PlaneWorkW-1:0]             work7_q;
+  logic            [      JobTotalW-1:0]             area_work7_q;
+  logic signed     [          RoomW-1:0]             fresh_room7_q;
 
   // Layers and jobs
-  logic          [      MaxLayers-1:0]             in_use_q;
-  logic          [         PlaneW-1:0]             layer_planes_q      [     MaxLayers];
-  logic          [         PlaneW-1:0]             walk_position;
-  logic                                            any_pass;
-  logic                                            above_passed_q;
-  logic                                            keep;
-  logic          [           JobW-1:0]             job_index_q;
-  logic          [         PlaneW-1:0]             job_planes_q;
-  logic          [      JobTotalW-1:0]             job_total_q;
-  logic signed   [          RoomW-1:0]             room_q;
-  logic          [        MaxJobs-1:0][PlaneW-1:0] job_plane_count_q;
-  logic          [        MaxJobs-1:0][ WorkW-1:0] job_work_q;
-  logic          [           JobW-1:0]             job_count_q;
-  logic signed   [          RoomW-1:0]             room_after;
-  logic                                            job_over;
-  logic          [           JobW-1:0]             next_job_index;
-  logic          [         PlaneW-1:0]             next_job_planes;
-  logic          [      JobTotalW-1:0]             next_job_total;
-  logic          [           JobW-1:0]             kept_job_index_q;
-  logic          [         PlaneW-1:0]             kept_job_planes_q;
-  logic          [      JobTotalW-1:0]             kept_job_total_q;
-  logic          [      MaxLayers-1:0][ PassW-1:0] layer_passes;
+  logic            [      MaxLayers-1:0]             in_use_q;
+  logic            [         PlaneW-1:0]             layer_planes_q      [     MaxLayers];
+  logic            [         PlaneW-1:0]             walk_position;
+  logic                                              any_pass;
+  logic                                              above_passed_q;
+  logic                                              keep;
+  logic            [           JobW-1:0]             job_index_q;
+  logic            [         PlaneW-1:0]             job_planes_q;
+  logic            [      JobTotalW-1:0]             job_total_q;
+  logic signed     [          RoomW-1:0]             room_q;
+  logic            [        MaxJobs-1:0][PlaneW-1:0] job_plane_count_q;
+  logic            [        MaxJobs-1:0][ WorkW-1:0] job_work_q;
+  logic            [           JobW-1:0]             job_count_q;
+  logic signed     [          RoomW-1:0]             room_after;
+  logic                                              job_over;
+  logic            [           JobW-1:0]             next_job_index;
+  logic            [         PlaneW-1:0]             next_job_planes;
+  logic            [      JobTotalW-1:0]             next_job_total;
+  logic            [           JobW-1:0]             kept_job_index_q;
+  logic            [         PlaneW-1:0]             kept_job_planes_q;
+  logic            [      JobTotalW-1:0]             kept_job_total_q;
+  logic            [      MaxLayers-1:0][ PassW-1:0] layer_passes;
 
   // Port choice, round robin over the ports whose head may go
   assign eligible = head_valid & ~port_wait_q;
@@ -273,29 +271,36 @@ module fj_rdest_decide
 
   assign burst_done = response_index_q == burst_words;
 
-  always_comb begin
-    request_word = FcSeq;
-    if (state_q == ST_READ) begin
-      if (request_index_q != '0)
-        request_word = FcQstep0 + ContextWordW'(subband_of(info_q.resolution, info_q.band) >> 1);
-    end else if (state_q == ST_PRIOR) begin
-      case (request_index_q)
-        3'd0:    request_word = FcSeq;
-        3'd1:    request_word = FcThreshold;
-        default: request_word = FcFlags;
+  function automatic logic [ContextWordW-1:0] burst_word(
+      input state_e state, input logic [WordIndexW-1:0] index, input logic [SubbandW-1:0] subband);
+    burst_word = FcSeq;
+    if (state == ST_READ) begin
+      if (index != '0) burst_word = FcQstep0 + ContextWordW'(subband >> 1);
+    end else if (state == ST_PRIOR) begin
+      case (index)
+        3'd0:    burst_word = FcSeq;
+        3'd1:    burst_word = FcThreshold;
+        default: burst_word = FcFlags;
       endcase
     end else begin
-      case (request_index_q)
-        3'd0:    request_word = FcFormat;
-        3'd1:    request_word = FcQuant;
-        3'd2:    request_word = FcThreshold;
-        3'd3:    request_word = FcLayerOffset;
-        3'd4:    request_word = FcSched;
-        3'd5:    request_word = FcBudget;
-        default: request_word = FcFlags;
+      case (index)
+        3'd0:    burst_word = FcFormat;
+        3'd1:    burst_word = FcQuant;
+        3'd2:    burst_word = FcThreshold;
+        3'd3:    burst_word = FcLayerOffset;
+        3'd4:    burst_word = FcSched;
+        3'd5:    burst_word = FcBudget;
+        default: burst_word = FcFlags;
       endcase
     end
-  end
+  endfunction
+
+  assign request_word = burst_word(
+      state_q, request_index_q, subband_of(info_q.resolution, info_q.band)
+  );
+  assign response_word = burst_word(
+      state_q, response_index_q, subband_of(info_q.resolution, info_q.band)
+  );
 
   assign bursting = state_q == ST_READ || state_q == ST_LOAD || state_q == ST_PRIOR;
   assign ctx_rd.req_valid = bursting && request_index_q != burst_words;
@@ -322,11 +327,10 @@ module fj_rdest_decide
         if (response_index_q == '0) sequence_word_q <= ctx_rd.rsp_data;
         else step_word_q <= ctx_rd.rsp_data;
       end else if (state_q == ST_PRIOR) begin
-        if (response_index_q == '0) prior_sequence_q <= ctx_rd.rsp_data;
-        else if (response_index_q == 3'd1) prior_threshold_q <= ctx_rd.rsp_data;
-        else prior_flag_q <= ctx_rd.rsp_data[0];
+        prior_q <= coding_load(prior_q, response_word, ctx_rd.rsp_data);
       end else begin
-        load_word_q[response_index_q] <= ctx_rd.rsp_data;
+        geometry_q <= geometry_load(geometry_q, response_word, ctx_rd.rsp_data);
+        coding_q   <= coding_load(coding_q, response_word, ctx_rd.rsp_data);
       end
     end
   end
@@ -344,9 +348,9 @@ module fj_rdest_decide
     else if (state_q == ST_PRIOR && burst_done) prior_valid_q <= 1'b1;
   end
 
-  assign prior_load = prior_valid_q && prior_sequence_q == previous_sequence_q && prior_flag_q &&
-      prior_threshold_q[RegCfgThresholdLoadLsb];
-  assign prior_value = prior_threshold_q[RegCfgThresholdValueLsb+:ThresholdW];
+  assign prior_load = prior_valid_q && prior_q.sequence_number == previous_sequence_q &&
+      prior_q.applied && prior_q.threshold_load;
+  assign prior_value = prior_q.threshold;
   assign snap_previous = previous_sequence_q;
 
   // Snapshot request with the settings of the frame's first block
@@ -355,20 +359,20 @@ module fj_rdest_decide
   assign snap_valid = state_q == ST_SNAP;
   assign snap_channel = info_q.channel;
   assign snap_context = info_q.context_id;
-  assign snap_load = load_word_q[LoadFlags][0] && load_word_q[LoadThreshold][RegCfgThresholdLoadLsb];
+  assign snap_load = coding_q.applied && coding_q.threshold_load;
 
   always_comb begin
     snap_params.sequence_number = sequence_word_q;
-    snap_params.budget = load_word_q[LoadBudget];
-    snap_params.threshold = load_word_q[LoadThreshold][RegCfgThresholdValueLsb+:ThresholdW];
-    snap_params.layer_offset = load_word_q[LoadLayerOffset];
-    snap_params.layers_m1 = load_word_q[LoadFormat][RegCfgFormatLayersM1Lsb+:LayerW];
-    snap_params.levels = load_word_q[LoadFormat][RegCfgFormatLevelsLsb+:LevelW];
-    snap_params.filter = filter_e'(load_word_q[LoadFormat][RegCfgFormatFilterLsb]);
-    snap_params.mct = mct_e'(load_word_q[LoadFormat][RegCfgFormatMctLsb+:2]);
-    snap_params.depth = load_word_q[LoadFormat][RegCfgFormatDepthLsb+:DepthW];
-    snap_params.guard = load_word_q[LoadQuant][RegCfgQuantGuardLsb+:GuardW];
-    snap_params.job_cap = load_word_q[LoadSched][RegCfgSchedJobCapLsb+:JobCapW];
+    snap_params.budget = coding_q.budget;
+    snap_params.threshold = coding_q.threshold;
+    snap_params.layer_offset = coding_q.layer_offset;
+    snap_params.layers_m1 = geometry_q.last_layer;
+    snap_params.levels = geometry_q.levels;
+    snap_params.filter = geometry_q.filter;
+    snap_params.mct = geometry_q.mct;
+    snap_params.depth = geometry_q.depth;
+    snap_params.guard = coding_q.guard;
+    snap_params.job_cap = coding_q.job_cap;
   end
 
   // Per-block settings
@@ -378,12 +382,12 @@ module fj_rdest_decide
       BAND_HH: band_gain = MbW'(2);
       default: band_gain = MbW'(1);
     endcase
-    step_field = subband_q[0] ? step_word_q[2*StepW-1:StepW] : step_word_q[StepW-1:0];
-    gain_less_exponent = band_gain - MbW'(step_field[StepW-1-:ExponentFieldW]);
+    step = word_step(step_word_q, subband_q[0]);
+    gain_less_exponent = band_gain - MbW'(step.exponent);
     if (params_q.filter == FILTER_53) begin
       band_exponent = MbW'(params_q.depth) + band_gain + MbW'(params_q.mct == MCT_RCT);
     end else begin
-      band_exponent = MbW'(step_field[StepW-1-:ExponentFieldW]);
+      band_exponent = MbW'(step.exponent);
     end
     magnitude_bits = MbW'(params_q.guard) + band_exponent - 1'b1;
   end
@@ -393,7 +397,7 @@ module fj_rdest_decide
   always_ff @(posedge clk) begin
     if (state_q == ST_CHECK) begin
       step_weight_q <= (WeightW'(gain_less_exponent) <<< 9) +
-          WeightW'({log2_fraction(step_field[MantissaW-1-:5]), 1'b0});
+          WeightW'({log2_fraction(step.mantissa[QuantMantissaW-1-:5]), 1'b0});
     end
     if (state_q == ST_SETUP) energy_q <= subband_energy(params_q.levels, subband_q);
     if (state_q == ST_WALK) weight_q <= reversible_q ? '0 : energy_q + step_weight_q;

@@ -32,9 +32,6 @@ package fj_rdest_pkg;
   localparam int unsigned JobCapW = 16;
   localparam int unsigned GuardW = 3;
   localparam int unsigned DepthW = 4;
-  localparam int unsigned ExponentFieldW = 5;
-  localparam int unsigned StepW = 16;
-  localparam int unsigned MantissaW = 11;
   localparam int unsigned SubbandW = 4;
 
   typedef struct packed {
