@@ -112,6 +112,15 @@ fixed-lag threshold update, makes a channel's codestream a pure function of
 its own frames, registers and descriptor order. No decision may depend on
 DRAM latency, backpressure or another channel.
 
+Every unit decodes the context words through the frame package
+(fj_frame_pkg). The words FORMAT to PRECINCT1 load into ``frame_geometry_t``
+with ``geometry_load``, and QUANT to FLAGS into ``frame_coding_t`` with
+``coding_load``. Each loader takes the word's number with its data, so a unit
+reads only the words it needs, in its own order, and synthesis keeps only the
+fields that the unit reads. For example, fj_cbuild_spill_steps reads QUANT,
+the eight QSTEP words and the two precinct words, and keeps the guard bits,
+the steps and the precinct sizes.
+
 A frame starts only while its channel has a free frame context and fewer than
 four completion entries in use plus frames in flight. A driver that stops
 popping completions therefore stalls only its own channel.
