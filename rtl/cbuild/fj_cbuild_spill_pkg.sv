@@ -122,12 +122,9 @@ package fj_cbuild_spill_pkg;
   // Irreversible quantizer. A step field holds the exponent in its top five
   // bits and the mantissa below. The reciprocal floor(2^35 / (2048 + u)) takes
   // 25 bits, and the product of an 18-bit magnitude with it 42 bits.
-  localparam int unsigned StepW = 16;
-  localparam int unsigned StepMantissaW = 11;
-  localparam int unsigned StepExponentW = 5;
   localparam int unsigned GuardW = 3;
   localparam int unsigned RecipW = 25;
-  localparam int unsigned RecipRemainderW = StepMantissaW + 1;
+  localparam int unsigned RecipRemainderW = fj_frame_pkg::QuantMantissaW + 1;
   localparam int unsigned RecipCountW = 5;
   localparam int unsigned QuantShiftW = 6;
   localparam int unsigned QuantShiftBase = 38;
@@ -165,6 +162,12 @@ package fj_cbuild_spill_pkg;
   // the high bits never passes the end of the 48 entries
   function automatic subband_id_t subband_slot(subband_id_t id);
     return id > subband_id_t'(SubbandEntries - 1) ? subband_id_t'(SubbandEntries - 1) : id;
+  endfunction
+
+  // Resolution clamped to the per-resolution tables. A tile never has more
+  // than MaxLevels levels, so this only bounds the read.
+  function automatic logic [LevelW-1:0] resolution_slot(logic [LevelW-1:0] resolution);
+    return resolution > LevelW'(MaxLevels) ? LevelW'(MaxLevels) : resolution;
   endfunction
 
   // Block and precinct exponents of resolution r from its precinct byte
