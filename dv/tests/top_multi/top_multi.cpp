@@ -657,25 +657,42 @@ double others_latency(const Traffic& traffic) {
 
 // Channels 0 to 6 run the same frames three times, while channel 7 runs two flat 12-bit frames,
 // then two of pure noise of the same size, then the flat frames into a held-full ring; the others'
-// latency must rise by less than 10%
-void isolation_case(Context& t) {
+// latency must rise by less than 10%. The 9/7 runs code every frame at a budget, each loading its own
+// settled threshold, and channel 7 at 4:1, so that its noise frames keep many passes and are trimmed.
+void isolation_runs(Context& t, bool irreversible) {
   Bench& bench = t.bench;
   fj::Sim<Top>& sim = t.sim;
+  const char* const filter = irreversible ? "9/7" : "5/3";
   const char* const others[] = {"checker_96x64_gray8", "testsrc2_96x64_rgb8", "flatdev_96x64_gray8",
                                 "cellauto_128x96_gray8"};
+  auto job_of = [&](const char* name, unsigned channel, int64_t width, int64_t height, bool block32, double ratio,
+                    const std::string& role) {
+    const model::Frame& frame = bench.frame(name);
+    const std::string label = "ch" + std::to_string(channel) + role;
+    if (!irreversible) {
+      model::EncoderConfig config = lossless_config(frame, 3, block32);
+      config.set_frame(static_cast<unsigned>(width), static_cast<unsigned>(height));
+      config.set_tile(static_cast<unsigned>(width), static_cast<unsigned>(height));
+      return bench.prepare(name, config, label + " " + name, channel);
+    }
+    fj::lossy::LossyCase lossy;
+    lossy.frame = name;
+    lossy.kind = frame.planes.size() == 1 ? fj::lossy::Kind::kGray : fj::lossy::Kind::kIct;
+    lossy.levels = 3;
+    lossy.block32 = block32;
+    lossy.ratio = ratio;
+    lossy.width = width;
+    lossy.height = height;
+    FrameJob job = lossy_job(t, lossy, channel);
+    job.label = label + " 9/7 " + lossy.label();
+    return job;
+  };
   auto lanes_with = [&](const char* seventh, const std::string& label) {
     std::vector<std::deque<FrameJob>> lanes(kChannels);
-    for (unsigned c = 0; c + 1 < kChannels; ++c) {
-      model::EncoderConfig config = lossless_config(bench.frame(others[c % 4]), 3, c % 2 != 0);
-      config.set_frame(64, 48);
-      config.set_tile(64, 48);
-      lanes[c].push_back(bench.prepare(others[c % 4], config, "ch" + std::to_string(c) + " " + others[c % 4], c));
-    }
-    model::EncoderConfig config = lossless_config(bench.frame(seventh), 3, false);
-    config.set_frame(64, 64);
-    config.set_tile(64, 64);
+    for (unsigned c = 0; c + 1 < kChannels; ++c)
+      lanes[c].push_back(job_of(others[c % 4], c, 64, 48, c % 2 != 0, 10, ""));
     for (unsigned k = 0; k < 2; ++k)
-      lanes[kChannels - 1].push_back(bench.prepare(seventh, config, "ch7 " + label + " " + seventh, kChannels - 1));
+      lanes[kChannels - 1].push_back(job_of(seventh, kChannels - 1, 64, 64, false, 4, " " + label));
     return lanes;
   };
 
@@ -712,15 +729,22 @@ void isolation_case(Context& t) {
   const double base = others_latency(baseline);
   const double with_noise = others_latency(noisy);
   const double with_held = others_latency(held);
-  std::printf("isolation: mean latency of channels 0-6 %.0f cycles beside ordinary frames, %.0f beside noise (%+.1f%%)\n",
-              base, with_noise, 100.0 * (with_noise / base - 1));
-  std::printf("isolation: mean latency of channels 0-6 %.0f cycles beside a free ring, %.0f beside a held-full ring "
+  std::printf("isolation %s: mean latency of channels 0-6 %.0f cycles beside ordinary frames, %.0f beside noise "
               "(%+.1f%%)\n",
-              base, with_held, 100.0 * (with_held / base - 1));
-  sim.check(with_noise < 1.10 * base, "noise on channel 7 raised the others' latency by %.1f%%",
+              filter, base, with_noise, 100.0 * (with_noise / base - 1));
+  std::printf("isolation %s: mean latency of channels 0-6 %.0f cycles beside a free ring, %.0f beside a held-full "
+              "ring (%+.1f%%)\n",
+              filter, base, with_held, 100.0 * (with_held / base - 1));
+  sim.check(with_noise < 1.10 * base, "%s: noise on channel 7 raised the others' latency by %.1f%%", filter,
             100.0 * (with_noise / base - 1));
-  sim.check(with_held < 1.10 * base, "a held-full ring on channel 7 raised the others' latency by %.1f%%",
-            100.0 * (with_held / base - 1));
+  sim.check(with_held < 1.10 * base, "%s: a held-full ring on channel 7 raised the others' latency by %.1f%%",
+            filter, 100.0 * (with_held / base - 1));
+}
+
+// The 5/3 runs, then the same runs with 9/7 frames unless +irreversible=0
+void isolation_case(Context& t) {
+  isolation_runs(t, false);
+  if (t.irreversible && !t.bench.failed()) isolation_runs(t, true);
 }
 
 // Coder work is observed at the AXI write port. Every coder write into a channel's coded ring
