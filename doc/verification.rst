@@ -245,7 +245,9 @@ Tests
        read error and a budget below the headers on some channels while the
        others run, ``multi_isolation`` compares the other channels' latency
        beside a pure-noise channel and a held-full ring with a run without
-       them and compares their codestreams across the three runs.
+       them and compares their codestreams across the three runs, first with
+       5/3 frames and then with 9/7 frames at 10:1 beside a noise channel at
+       4:1, each frame loading its own settled threshold.
        ``multi_fairness`` counts the beats each channel's coders write into
        its coded ring, which is equal work where every channel codes the same
        frames, over sliding windows of 256 blocks' beats while every channel
@@ -288,7 +290,15 @@ Tests
        with ``d[p]`` below 1, and the threshold update with its two-frame lag,
        saturation and load. ``codestream_selftest`` spreads blocks over four
        layers with tile-parts, small precincts, every order, 4:2:2, RCT and
-       gray, odd origins and several tiles. ``top_lossy_model`` prints the
+       gray, odd origins and several tiles. ``encoder_selftest`` draws CPRL
+       frames with small precincts at any tile origin. ffmpeg refuses or
+       misreads some CPRL frames in which a tile starts off the grid of a
+       small precinct, and such a frame is then left to the model's parser
+       and counted in the run's output. Any other ffmpeg failure fails the
+       run.
+       A one-component frame shows the fault, because its CPRL and PCRL
+       codestreams differ only in the order byte of COD, and ffmpeg decodes
+       the PCRL one exactly. ``top_lossy_model`` prints the
        model's fill and quality figures on runs of one frame with
        ``+figures=1`` (the small figure frames and a noise tile beside a flat
        tile), ``+figures=large`` (352 x 288 and 512 x 288 frames) and
