@@ -773,10 +773,13 @@ of the unchanged design runs twice. A mutant's runs take ``+stop_on_error=1``,
 which ends a run at its first error as the watchdog does.
 
 A mutant that hangs or runs on is killed by its test's cycle watchdog. The
-cycle limit of every catching test is about twice what its longest seed needs
-on the unchanged design, and that of every short case about twice what the
-short case needs, so a hung mutant ends within about twice the test's own run
-time on any machine. The needs below are those of bbc90d5 in ``make test``.
+cycle limit of every CI test is about twice what its longest seed needs on
+the unchanged design in Verilator, and that of every short case about twice
+what the short case needs, so a hung mutant ends within about twice the
+test's own run time on any machine. The table gives the catching tests first,
+with the needs of bbc90d5 in ``make test`` (``rate_unit``'s of e8b9f0c, with
+the third record read). The other CI tests follow, with the needs of aed436f
+in ``make test TESTS=<test>``.
 
 .. list-table::
    :header-rows: 1
@@ -828,8 +831,8 @@ time on any machine. The needs below are those of bbc90d5 in ``make test``.
      - 5,671
      - 12,000
    * - ``rate_unit``
-     - 1,892,589
-     - 4,000,000
+     - 3.23 million
+     - 6,500,000
      - 5,451
      - 20,000
    * - ``t2_unit``
@@ -841,7 +844,103 @@ time on any machine. The needs below are those of bbc90d5 in ``make test``.
      - 133,799
      - 300,000
      - 998
-     - 2,000 A wall-clock limit of 20 times the unchanged run (at
+     - 2,000
+   * - ``engine_unit``
+     - 333,376
+     - 700,000
+     - 1,445
+     - 3,000
+   * - ``coder_job_overlap``
+     - 169,332
+     - 350,000
+     - none
+     -
+   * - ``coder_throughput``
+     - 81,895
+     - 170,000
+     - none
+     -
+   * - ``coder_small_buffer``
+     - 16,782
+     - 35,000
+     - none
+     -
+   * - ``coder_small_buffer_early``
+     - 25,603
+     - 55,000
+     - none
+     -
+   * - ``coder_gap``
+     - 3,650
+     - 8,000
+     - none
+     -
+   * - ``coder_gap_shapes``
+     - 4,276
+     - 9,000
+     - none
+     -
+   * - ``dwt_rate``
+     - 560,297
+     - 1,200,000
+     - none
+     -
+   * - ``frontend_chain``
+     - 284,745
+     - 600,000
+     - none
+     -
+   * - ``frontend_throughput``
+     - 901,336
+     - 1,900,000
+     - none
+     -
+   * - ``ingest_throughput``
+     - 443,152
+     - 900,000
+     - none
+     -
+   * - ``sched_fairness``
+     - 1,608,699
+     - 3,300,000
+     - none
+     -
+   * - ``sched_walker``
+     - 28,317
+     - 60,000
+     - none
+     -
+   * - ``reset_idle``
+     - 208
+     - 500
+     - none
+     -
+   * - ``top_short``
+     - 79,701
+     - 160,000
+     - none
+     -
+   * - ``top_lossy_short``
+     - 26,576
+     - 55,000
+     - none
+     -
+   * - ``top_blockpath_small``
+     - 19,649
+     - 40,000
+     - none
+     -
+   * - ``multi_short``
+     - 33,630
+     - 70,000
+     - none
+     -
+
+``common_lib`` is left out of the table, because its ``_CYCLES`` (400,000)
+is the length of its random traffic and not a limit. It ends a hang at its own
+watchdog, 5,000 cycles without a transfer. Its short case takes 4,000 cycles.
+
+For a mutant, a wall-clock limit of 20 times the unchanged run (at
 least ten minutes) stays as a far backstop. A run that reaches it counts as a
 time-out, never as a kill, and fails the step. The mutants run in parallel. A
 row's text is looked for near its drawn line, and where it occurs more than

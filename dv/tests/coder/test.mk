@@ -35,7 +35,7 @@ coder_job_overlap_TOP    := fj_coder_tb
 coder_job_overlap_F      := dv/tests/coder/tb.f
 coder_job_overlap_CPP    := $(CODER_CPP)
 coder_job_overlap_SEEDS  := 1
-coder_job_overlap_CYCLES := 3000000
+coder_job_overlap_CYCLES := 350000
 coder_job_overlap_ARGS   := +mode=overlap $(CODER_X_ALLOW)
 coder_job_overlap_SIMULATORS := verilator
 coder_job_overlap_BUILD_AS := coder_unit
@@ -47,7 +47,7 @@ coder_throughput_TOP    := fj_coder_tb
 coder_throughput_F      := dv/tests/coder/tb.f
 coder_throughput_CPP    := $(CODER_CPP)
 coder_throughput_SEEDS  := 1
-coder_throughput_CYCLES := 3000000
+coder_throughput_CYCLES := 170000
 coder_throughput_ARGS   := +mode=throughput +rate_target=1 $(CODER_X_ALLOW)
 coder_throughput_SIMULATORS := verilator
 coder_throughput_BUILD_AS := coder_unit
@@ -58,7 +58,7 @@ coder_small_buffer_TOP    := fj_coder_tb
 coder_small_buffer_F      := dv/tests/coder/tb_small_buffer.f
 coder_small_buffer_CPP    := $(CODER_CPP)
 coder_small_buffer_SEEDS  := 1
-coder_small_buffer_CYCLES := 3000000
+coder_small_buffer_CYCLES := 35000
 coder_small_buffer_ARGS   := +mode=small_buffer +buffer_pages=24 $(CODER_X_ALLOW)
 coder_small_buffer_SIMULATORS := verilator
 
@@ -69,7 +69,7 @@ coder_small_buffer_early_TOP    := fj_coder_tb
 coder_small_buffer_early_F      := dv/tests/coder/tb_small_buffer.f
 coder_small_buffer_early_CPP    := $(CODER_CPP)
 coder_small_buffer_early_SEEDS  := 1 2
-coder_small_buffer_early_CYCLES := 3000000
+coder_small_buffer_early_CYCLES := 55000
 coder_small_buffer_early_ARGS   := +mode=small_buffer +early=1 +buffer_pages=24 $(CODER_X_ALLOW)
 coder_small_buffer_early_SIMULATORS := verilator
 coder_small_buffer_early_BUILD_AS := coder_small_buffer
@@ -80,7 +80,7 @@ engine_unit_TOP    := fj_engine_tb
 engine_unit_F      := dv/tests/coder/tb_engine.f
 engine_unit_CPP    := dv/tests/coder/engine_unit.cpp dv/model/fj_model_mq.cpp
 engine_unit_SEEDS  := 1 2 3
-engine_unit_CYCLES := 2000000
+engine_unit_CYCLES := 700000
 engine_unit_ARGS   :=
 engine_unit_SIMULATORS := verilator
 
@@ -89,7 +89,7 @@ engine_short_TOP    := fj_engine_tb
 engine_short_F      := dv/tests/coder/tb_engine.f
 engine_short_CPP    := $(engine_unit_CPP)
 engine_short_SEEDS  := 1
-engine_short_CYCLES := 200000
+engine_short_CYCLES := 3000
 engine_short_ARGS   := +short=1
 engine_short_BUILD_AS := engine_unit
 
@@ -99,7 +99,7 @@ coder_gap_TOP    := fj_coder_tb
 coder_gap_F      := dv/tests/coder/tb.f
 coder_gap_CPP    := $(CODER_CPP)
 coder_gap_SEEDS  := 1
-coder_gap_CYCLES := 1000000
+coder_gap_CYCLES := 8000
 coder_gap_ARGS   := +mode=gap +gap_bound=16 $(CODER_X_ALLOW)
 coder_gap_SIMULATORS := verilator
 coder_gap_BUILD_AS := coder_unit
@@ -113,7 +113,7 @@ coder_gap_shapes_TOP    := fj_coder_tb
 coder_gap_shapes_F      := dv/tests/coder/tb.f
 coder_gap_shapes_CPP    := $(CODER_CPP)
 coder_gap_shapes_SEEDS  := 1 2
-coder_gap_shapes_CYCLES := 1000000
+coder_gap_shapes_CYCLES := 9000
 coder_gap_shapes_ARGS   := +mode=gap +shapes=1 +gap_taken=1 +gap_bound=16 $(CODER_X_ALLOW)
 coder_gap_shapes_SIMULATORS := verilator
 coder_gap_shapes_BUILD_AS := coder_unit

@@ -16,5 +16,5 @@ dwt_rate_TOP    := fj_dwt_tb
 dwt_rate_F      := dv/tests/dwt/tb.f
 dwt_rate_CPP    := $(dwt_unit_CPP)
 dwt_rate_SEEDS  := 1
-dwt_rate_CYCLES := 3000000
+dwt_rate_CYCLES := 1200000
 dwt_rate_ARGS   := +line_cost=1

@@ -5,4 +5,4 @@ reset_idle_TOP   := fj_top
 reset_idle_F     := dv/tests/top/tb.f
 reset_idle_CPP   := dv/tests/gate/reset_idle.cpp
 reset_idle_SEEDS := 1 2
-reset_idle_CYCLES := 2000
+reset_idle_CYCLES := 500

@@ -18,6 +18,6 @@ ingest_throughput_F      := dv/tests/ingest/tb.f
 ingest_throughput_CPP    := $(ingest_unit_CPP)
 ingest_throughput_BUILD_AS := ingest_unit
 ingest_throughput_SEEDS  := 1
-ingest_throughput_CYCLES := 2000000
+ingest_throughput_CYCLES := 900000
 ingest_throughput_ARGS   := +frames=dv/tests/cases/frames +throughput
 ingest_throughput_SIMULATORS := verilator

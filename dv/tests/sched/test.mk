@@ -19,7 +19,7 @@ sched_fairness_F      := dv/tests/sched/tb.f
 sched_fairness_CPP    := $(sched_unit_CPP)
 sched_fairness_BUILD_AS := sched_unit
 sched_fairness_SEEDS  := 1
-sched_fairness_CYCLES := 4000000
+sched_fairness_CYCLES := 3300000
 sched_fairness_ARGS   := +mode=fairness
 
 # fj_sched_walker alone: small precincts, the tile limits and CONFIG, block counts and tile offers
@@ -29,5 +29,5 @@ sched_walker_TOP    := fj_sched_walker_tb
 sched_walker_F      := dv/tests/sched/walker_tb.f
 sched_walker_CPP    := dv/tests/sched/sched_walker.cpp dv/model/fj_model_frame.cpp dv/model/fj_model_t2.cpp
 sched_walker_SEEDS  := 1 2 3
-sched_walker_CYCLES := 3000000
+sched_walker_CYCLES := 60000
 sched_walker_ARGS   :=

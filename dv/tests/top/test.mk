@@ -41,7 +41,7 @@ top_short_F        := dv/tests/top/tb.f
 top_short_CPP      := $(TOP_LOSSLESS_CPP)
 top_short_BUILD_AS := top_lossless
 top_short_SEEDS    := 1
-top_short_CYCLES   := 4000000
+top_short_CYCLES   := 160000
 top_short_ARGS     := $(TOP_LOSSLESS_ARGS)
 
 # Budgets that trim passes: the kept passes and bytes against the model, never over the budget
@@ -123,7 +123,7 @@ top_lossy_short_F        := dv/tests/top/tb.f
 top_lossy_short_CPP      := $(TOP_LOSSY_CPP)
 top_lossy_short_BUILD_AS := top_lossy
 top_lossy_short_SEEDS    := 1
-top_lossy_short_CYCLES   := 4000000
+top_lossy_short_CYCLES   := 55000
 top_lossy_short_ARGS     := $(TOP_LOSSY_ARGS)
 
 # The model's own irreversible codestreams: ffmpeg within 0.1 dB of the model's reconstruction on

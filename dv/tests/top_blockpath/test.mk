@@ -24,6 +24,6 @@ top_blockpath_small_F      := dv/tests/top_blockpath/tb.f
 top_blockpath_small_CPP    := $(TOP_BLOCKPATH_CPP)
 top_blockpath_small_BUILD_AS := top_blockpath
 top_blockpath_small_SEEDS  := 3
-top_blockpath_small_CYCLES := 4000000
+top_blockpath_small_CYCLES := 40000
 top_blockpath_small_ARGS   := +frames=dv/tests/cases/frames +case=0
 top_blockpath_small_SIMULATORS := verilator

@@ -14,7 +14,7 @@ multi_short_TOP    := fj_top
 multi_short_F      := dv/tests/top/tb.f
 multi_short_CPP    := $(TOP_MULTI_CPP)
 multi_short_SEEDS  := 1
-multi_short_CYCLES := 3000000
+multi_short_CYCLES := 70000
 multi_short_ARGS   := $(TOP_MULTI_ARGS)
 
 # Two rounds of eight configurations (orders, layers, tile-parts, 4:2:2, budgets), with shadow
