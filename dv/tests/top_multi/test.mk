@@ -68,7 +68,8 @@ multi_drops_ARGS       := $(TOP_MULTI_ARGS)
 multi_drops_SIMULATORS := verilator
 multi_drops_OUTSIDE_CI := 1
 
-# Latency of seven channels beside a noise channel and beside a held-full ring; prints the figures
+# Latency of seven channels beside a noise channel and beside a held-full ring, on 5/3 frames and
+# then on 9/7 frames (+irreversible=0 leaves the 9/7 runs out); prints the figures
 TESTS += multi_isolation
 multi_isolation_TOP        := fj_top
 multi_isolation_F          := dv/tests/top/tb.f
