@@ -290,13 +290,16 @@ Tests
        with ``d[p]`` below 1, and the threshold update with its two-frame lag,
        saturation and load. ``codestream_selftest`` spreads blocks over four
        layers with tile-parts, small precincts, every order, 4:2:2, RCT and
-       gray, odd origins and several tiles. ``encoder_selftest`` draws CPRL
-       frames with small precincts at any tile origin. ffmpeg refuses or
-       misreads some CPRL frames in which a tile starts off the grid of a
-       small precinct, and such a frame is then left to the model's parser
-       and counted in the run's output. Any other ffmpeg failure fails the
-       run.
-       A one-component frame shows the fault, because its CPRL and PCRL
+       gray, odd origins and several tiles. ffmpeg refuses two kinds of
+       frame that the standard allows: a tile with an empty tile-component
+       (a 4:2:2 tile one sample wide at an odd column, which ffmpeg reports
+       as "Picture size 0x96 is invalid" for a tile 96 high), and some CPRL
+       frames in which a tile starts off the grid of a small precinct, which
+       it refuses or misreads. Where ``encoder_selftest`` meets such a failure
+       on such a frame, the frame is left to the model's parser and counted
+       in the run's output, and any other ffmpeg failure fails the run. A
+       directed 4:2:2 case with an empty tile-component runs on every seed. A
+       one-component frame shows the CPRL fault, because its CPRL and PCRL
        codestreams differ only in the order byte of COD, and ffmpeg decodes
        the PCRL one exactly. ``top_lossy_model`` prints the
        model's fill and quality figures on runs of one frame with

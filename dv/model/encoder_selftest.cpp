@@ -399,30 +399,42 @@ std::string describe(const Case& test) {
   return text;
 }
 
-// ffmpeg refuses or misreads some CPRL frames in which a tile starts off the grid of a small
-// precinct. A one-component frame in CPRL and in PCRL, the same packets in the same order, differs
-// only in the COD order byte, and ffmpeg decodes the PCRL one exactly. Where ffmpeg fails on such a
-// frame, it is checked by the model's own parser only.
-bool ffmpeg_cprl_limit(const EncoderConfig& config) {
-  if (config.order() != 4) return false;
+// Frames that ffmpeg refuses or misreads although the standard allows them. Where ffmpeg fails on
+// such a frame, the frame is checked by the model's own parser only, and counted under the reason
+// returned here.
+//
+// ffmpeg refuses every tile-component of zero width or height ("Picture size 0x96 is invalid" for a
+// 4:2:2 tile one sample wide at an odd column), which the standard's tile-component bounds allow and
+// the specification codes without code-blocks. It also refuses or misreads some CPRL frames in which a
+// tile starts off the grid of a small precinct. A one-component frame in CPRL and in PCRL, the same
+// packets in the same order, differs only in the COD order byte, and ffmpeg decodes the PCRL one
+// exactly.
+const char* ffmpeg_limit(const EncoderConfig& config) {
   const ImageGeometry image = config_geometry(config);
   const int levels = static_cast<int>(config.levels());
   for (int64_t row = 0; row < image.tiles_y(); ++row) {
     for (int64_t column = 0; column < image.tiles_x(); ++column) {
       const int64_t x0 = std::max(image.xtosiz + column * image.xtsiz, image.xosiz);
       const int64_t y0 = std::max(image.ytosiz + row * image.ytsiz, image.yosiz);
+      const int64_t x1 = std::min(image.xtosiz + (column + 1) * image.xtsiz, image.xsiz);
+      const int64_t y1 = std::min(image.ytosiz + (row + 1) * image.ytsiz, image.ysiz);
       for (const ComponentSpec& component : image.components) {
+        if (ceil_div(x0, component.xr) == ceil_div(x1, component.xr) ||
+            ceil_div(y0, component.yr) == ceil_div(y1, component.yr))
+          return "a tile with an empty tile-component";
+        if (config.order() != 4) continue;
         for (int r = 0; r <= levels; ++r) {
           const int ppx = config.precinct(r) & 0xf;
           const int ppy = config.precinct(r) >> 4;
           const int64_t grid_x = int64_t{component.xr} << (ppx + levels - r);
           const int64_t grid_y = int64_t{component.yr} << (ppy + levels - r);
-          if ((ppx < 15 && x0 % grid_x != 0) || (ppy < 15 && y0 % grid_y != 0)) return true;
+          if ((ppx < 15 && x0 % grid_x != 0) || (ppy < 15 && y0 % grid_y != 0))
+            return "CPRL with a tile origin off a small precinct's grid";
         }
       }
     }
   }
-  return false;
+  return nullptr;
 }
 
 struct Runner {
@@ -430,7 +442,14 @@ struct Runner {
   std::string scratch;
   std::map<std::string, Frame> frames;
   int decoded = 0;
-  int cprl_unchecked = 0;  // frames ffmpeg failed within ffmpeg_cprl_limit
+  std::map<std::string, int> unchecked;  // frames ffmpeg failed on, by the reason of ffmpeg_limit
+
+  // True when ffmpeg's failure on the frame falls under one of its limits
+  bool excused(const EncoderConfig& config) {
+    const char* reason = ffmpeg_limit(config);
+    if (reason != nullptr) ++unchecked[reason];
+    return reason != nullptr;
+  }
   int budget_cases = 0;
   int trimmed = 0;
   int lossy_compared = 0;
@@ -467,10 +486,7 @@ struct Runner {
     std::string where;
     const bool read = ffmpeg_decode(encoded.codestream, image, scratch, &decoded_planes, &error);
     const bool same = read && same_planes(planes, decoded_planes, &where);
-    if (!same && ffmpeg_cprl_limit(test.config)) {
-      ++cprl_unchecked;
-      return;
-    }
+    if (!same && excused(test.config)) return;
     if (!read) {
       check(false, test.label + ": " + error);
       return;
@@ -561,8 +577,7 @@ struct Runner {
     const bool read = ffmpeg_decode(encoded.codestream, image, scratch, &decoded_planes, &error);
     const Difference ffmpeg_error = read ? compare_planes(planes, decoded_planes, bits) : Difference{};
     const double gap = std::fabs(ffmpeg_error.psnr - model_error.psnr);
-    if ((!read || gap > 0.1) && ffmpeg_cprl_limit(test.config)) {
-      ++cprl_unchecked;
+    if ((!read || gap > 0.1) && excused(test.config)) {
       check(model_error.psnr >= 30.0, test.label + ": model reconstruction below 30 dB");
       return;
     }
@@ -613,10 +628,7 @@ struct Runner {
     std::vector<Plane> decoded_planes;
     std::string error;
     const bool read = ffmpeg_decode(encoded.codestream, image, scratch, &decoded_planes, &error);
-    if (!read && ffmpeg_cprl_limit(test.config)) {
-      ++cprl_unchecked;
-      return;
-    }
+    if (!read && excused(test.config)) return;
     check(read, test.label + ": ffmpeg: " + error);
     ++decoded;
   }
@@ -1104,6 +1116,23 @@ void run_cases(unsigned long seed, int argc, char** argv) {
       runner.lossless(test);
     }
 
+    // 4:2:2 whose last tile column is one sample wide at an odd column, so that its chroma
+    // tile-components are empty, in CPRL with tile-parts
+    {
+      Case test;
+      test.frame = "checker_128x96_yuv422_10";
+      test.config.set_format(2, 10, 0, 2, false);
+      test.config.set_image_offset(10, 0);
+      test.config.set_frame(128, 96);
+      test.config.set_tile(64, 96);
+      test.config.set_tile_offset(9, 0);
+      test.config.set_order(4, 2);
+      test.config.set_tile_parts(true);
+      test.config.set_budget(0xffffffffu);
+      check(ffmpeg_limit(test.config) != nullptr, "the 4:2:2 case has no empty tile-component");
+      runner.lossless(test);
+    }
+
     // Pass selection, threshold adaptation and rate control alone, directed and on random blocks
     selection_case();
     adaptation_case();
@@ -1212,8 +1241,8 @@ void run_cases(unsigned long seed, int argc, char** argv) {
   std::printf("9/7 frames against the model's reconstruction: %d, largest PSNR gap %.3f dB\n", runner.lossy_compared,
               runner.worst_gap);
   std::printf("frames whose cut-bin visit kept a group after a skipped one: %d\n", frames_went_on);
-  std::printf("CPRL frames with a tile origin off a small precinct's grid that ffmpeg refused or misread: %d\n",
-              runner.cprl_unchecked);
+  for (const auto& [reason, count] : runner.unchecked)
+    std::printf("frames left to the model's parser at ffmpeg's limit of %s: %d\n", reason.c_str(), count);
   if (runner.lossy_compared == 0) check(false, "no 9/7 frame was compared");
   if (runner.decoded == 0) check(false, "no frame was decoded");
 }
