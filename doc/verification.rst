@@ -939,6 +939,11 @@ in ``make test TESTS=<test>``.
      - none
      -
 
+The four-state runs take the same limits. Their short cases need no more than the
+Verilator runs, for example 39,726 cycles for ``top_short``, 26,576 for
+``top_lossy_short`` and 203,329 for ``dwt_rate`` (``make test
+SIMULATORS=fourstate TESTS=<test>`` on 70465df).
+
 ``common_lib`` is left out of the table, because its ``_CYCLES`` (400,000)
 is the length of its random traffic and not a limit. It ends a hang at its own
 watchdog, 5,000 cycles without a transfer. Its short case takes 4,000 cycles.
