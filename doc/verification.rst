@@ -245,7 +245,9 @@ Tests
        read error and a budget below the headers on some channels while the
        others run, ``multi_isolation`` compares the other channels' latency
        beside a pure-noise channel and a held-full ring with a run without
-       them and compares their codestreams across the three runs.
+       them and compares their codestreams across the three runs, first with
+       5/3 frames and then with 9/7 frames at 10:1 beside a noise channel at
+       4:1, each frame loading its own settled threshold.
        ``multi_fairness`` counts the beats each channel's coders write into
        its coded ring, which is equal work where every channel codes the same
        frames, over sliding windows of 256 blocks' beats while every channel
@@ -288,7 +290,18 @@ Tests
        with ``d[p]`` below 1, and the threshold update with its two-frame lag,
        saturation and load. ``codestream_selftest`` spreads blocks over four
        layers with tile-parts, small precincts, every order, 4:2:2, RCT and
-       gray, odd origins and several tiles. ``top_lossy_model`` prints the
+       gray, odd origins and several tiles. ffmpeg refuses two kinds of
+       frame that the standard allows: a tile with an empty tile-component
+       (a 4:2:2 tile one sample wide at an odd column, which ffmpeg reports
+       as "Picture size 0x96 is invalid" for a tile 96 high), and some CPRL
+       frames in which a tile starts off the grid of a small precinct, which
+       it refuses or misreads. Where ``encoder_selftest`` meets such a failure
+       on such a frame, the frame is left to the model's parser and counted
+       in the run's output, and any other ffmpeg failure fails the run. A
+       directed 4:2:2 case with an empty tile-component runs on every seed. A
+       one-component frame shows the CPRL fault, because its CPRL and PCRL
+       codestreams differ only in the order byte of COD, and ffmpeg decodes
+       the PCRL one exactly. ``top_lossy_model`` prints the
        model's fill and quality figures on runs of one frame with
        ``+figures=1`` (the small figure frames and a noise tile beside a flat
        tile), ``+figures=large`` (352 x 288 and 512 x 288 frames) and
@@ -763,10 +776,13 @@ of the unchanged design runs twice. A mutant's runs take ``+stop_on_error=1``,
 which ends a run at its first error as the watchdog does.
 
 A mutant that hangs or runs on is killed by its test's cycle watchdog. The
-cycle limit of every catching test is about twice what its longest seed needs
-on the unchanged design, and that of every short case about twice what the
-short case needs, so a hung mutant ends within about twice the test's own run
-time on any machine. The needs below are those of bbc90d5 in ``make test``.
+cycle limit of every CI test is about twice what its longest seed needs on
+the unchanged design in Verilator, and that of every short case about twice
+what the short case needs, so a hung mutant ends within about twice the
+test's own run time on any machine. The table gives the catching tests first,
+with the needs of bbc90d5 in ``make test`` (``rate_unit``'s of e8b9f0c, with
+the third record read). The other CI tests follow, with the needs of aed436f
+in ``make test TESTS=<test>``.
 
 .. list-table::
    :header-rows: 1
@@ -818,8 +834,8 @@ time on any machine. The needs below are those of bbc90d5 in ``make test``.
      - 5,671
      - 12,000
    * - ``rate_unit``
-     - 1,892,589
-     - 4,000,000
+     - 3.23 million
+     - 6,500,000
      - 5,451
      - 20,000
    * - ``t2_unit``
@@ -831,7 +847,108 @@ time on any machine. The needs below are those of bbc90d5 in ``make test``.
      - 133,799
      - 300,000
      - 998
-     - 2,000 A wall-clock limit of 20 times the unchanged run (at
+     - 2,000
+   * - ``engine_unit``
+     - 333,376
+     - 700,000
+     - 1,445
+     - 3,000
+   * - ``coder_job_overlap``
+     - 169,332
+     - 350,000
+     - none
+     -
+   * - ``coder_throughput``
+     - 81,895
+     - 170,000
+     - none
+     -
+   * - ``coder_small_buffer``
+     - 16,782
+     - 35,000
+     - none
+     -
+   * - ``coder_small_buffer_early``
+     - 25,603
+     - 55,000
+     - none
+     -
+   * - ``coder_gap``
+     - 3,650
+     - 8,000
+     - none
+     -
+   * - ``coder_gap_shapes``
+     - 4,276
+     - 9,000
+     - none
+     -
+   * - ``dwt_rate``
+     - 560,297
+     - 1,200,000
+     - none
+     -
+   * - ``frontend_chain``
+     - 284,745
+     - 600,000
+     - none
+     -
+   * - ``frontend_throughput``
+     - 901,336
+     - 1,900,000
+     - none
+     -
+   * - ``ingest_throughput``
+     - 443,152
+     - 900,000
+     - none
+     -
+   * - ``sched_fairness``
+     - 1,608,699
+     - 3,300,000
+     - none
+     -
+   * - ``sched_walker``
+     - 28,317
+     - 60,000
+     - none
+     -
+   * - ``reset_idle``
+     - 208
+     - 500
+     - none
+     -
+   * - ``top_short``
+     - 79,701
+     - 160,000
+     - none
+     -
+   * - ``top_lossy_short``
+     - 26,576
+     - 55,000
+     - none
+     -
+   * - ``top_blockpath_small``
+     - 19,649
+     - 40,000
+     - none
+     -
+   * - ``multi_short``
+     - 33,630
+     - 70,000
+     - none
+     -
+
+The four-state runs take the same limits. Their short cases need no more than the
+Verilator runs, for example 39,726 cycles for ``top_short``, 26,576 for
+``top_lossy_short`` and 203,329 for ``dwt_rate`` (``make test
+SIMULATORS=fourstate TESTS=<test>`` on 70465df).
+
+``common_lib`` is left out of the table, because its ``_CYCLES`` (400,000)
+is the length of its random traffic and not a limit. It ends a hang at its own
+watchdog, 5,000 cycles without a transfer. Its short case takes 4,000 cycles.
+
+For a mutant, a wall-clock limit of 20 times the unchanged run (at
 least ten minutes) stays as a far backstop. A run that reaches it counts as a
 time-out, never as a kill, and fails the step. The mutants run in parallel. A
 row's text is looked for near its drawn line, and where it occurs more than

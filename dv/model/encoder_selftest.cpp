@@ -399,11 +399,57 @@ std::string describe(const Case& test) {
   return text;
 }
 
+// Frames that ffmpeg refuses or misreads although the standard allows them. Where ffmpeg fails on
+// such a frame, the frame is checked by the model's own parser only, and counted under the reason
+// returned here.
+//
+// ffmpeg refuses every tile-component of zero width or height ("Picture size 0x96 is invalid" for a
+// 4:2:2 tile one sample wide at an odd column), which the standard's tile-component bounds allow and
+// the specification codes without code-blocks. It also refuses or misreads some CPRL frames in which a
+// tile starts off the grid of a small precinct. A one-component frame in CPRL and in PCRL, the same
+// packets in the same order, differs only in the COD order byte, and ffmpeg decodes the PCRL one
+// exactly.
+const char* ffmpeg_limit(const EncoderConfig& config) {
+  const ImageGeometry image = config_geometry(config);
+  const int levels = static_cast<int>(config.levels());
+  for (int64_t row = 0; row < image.tiles_y(); ++row) {
+    for (int64_t column = 0; column < image.tiles_x(); ++column) {
+      const int64_t x0 = std::max(image.xtosiz + column * image.xtsiz, image.xosiz);
+      const int64_t y0 = std::max(image.ytosiz + row * image.ytsiz, image.yosiz);
+      const int64_t x1 = std::min(image.xtosiz + (column + 1) * image.xtsiz, image.xsiz);
+      const int64_t y1 = std::min(image.ytosiz + (row + 1) * image.ytsiz, image.ysiz);
+      for (const ComponentSpec& component : image.components) {
+        if (ceil_div(x0, component.xr) == ceil_div(x1, component.xr) ||
+            ceil_div(y0, component.yr) == ceil_div(y1, component.yr))
+          return "a tile with an empty tile-component";
+        if (config.order() != 4) continue;
+        for (int r = 0; r <= levels; ++r) {
+          const int ppx = config.precinct(r) & 0xf;
+          const int ppy = config.precinct(r) >> 4;
+          const int64_t grid_x = int64_t{component.xr} << (ppx + levels - r);
+          const int64_t grid_y = int64_t{component.yr} << (ppy + levels - r);
+          if ((ppx < 15 && x0 % grid_x != 0) || (ppy < 15 && y0 % grid_y != 0))
+            return "CPRL with a tile origin off a small precinct's grid";
+        }
+      }
+    }
+  }
+  return nullptr;
+}
+
 struct Runner {
   std::string folder;
   std::string scratch;
   std::map<std::string, Frame> frames;
   int decoded = 0;
+  std::map<std::string, int> unchecked;  // frames ffmpeg failed on, by the reason of ffmpeg_limit
+
+  // True when ffmpeg's failure on the frame falls under one of its limits
+  bool excused(const EncoderConfig& config) {
+    const char* reason = ffmpeg_limit(config);
+    if (reason != nullptr) ++unchecked[reason];
+    return reason != nullptr;
+  }
   int budget_cases = 0;
   int trimmed = 0;
   int lossy_compared = 0;
@@ -437,12 +483,14 @@ struct Runner {
 
     std::vector<Plane> decoded_planes;
     std::string error;
-    if (!ffmpeg_decode(encoded.codestream, image, scratch, &decoded_planes, &error)) {
+    std::string where;
+    const bool read = ffmpeg_decode(encoded.codestream, image, scratch, &decoded_planes, &error);
+    const bool same = read && same_planes(planes, decoded_planes, &where);
+    if (!same && excused(test.config)) return;
+    if (!read) {
       check(false, test.label + ": " + error);
       return;
     }
-    std::string where;
-    const bool same = same_planes(planes, decoded_planes, &where);
     check(same, test.label + ": ffmpeg output differs at " + where);
     ++decoded;
   }
@@ -521,19 +569,24 @@ struct Runner {
     check(sends_everything(encoded), test.label + ": the lowest threshold leaves a plane unsent");
     check_invariants(test, encoded);
 
+    const int bits = static_cast<int>(test.config.depth());
+    const std::vector<Plane> model = reconstruct(encoded, test.config);
+    const Difference model_error = compare_planes(planes, model, bits);
     std::vector<Plane> decoded_planes;
     std::string error;
-    if (!ffmpeg_decode(encoded.codestream, image, scratch, &decoded_planes, &error)) {
+    const bool read = ffmpeg_decode(encoded.codestream, image, scratch, &decoded_planes, &error);
+    const Difference ffmpeg_error = read ? compare_planes(planes, decoded_planes, bits) : Difference{};
+    const double gap = std::fabs(ffmpeg_error.psnr - model_error.psnr);
+    if ((!read || gap > 0.1) && excused(test.config)) {
+      check(model_error.psnr >= 30.0, test.label + ": model reconstruction below 30 dB");
+      return;
+    }
+    if (!read) {
       check(false, test.label + ": " + error);
       return;
     }
     ++decoded;
-    const int bits = static_cast<int>(test.config.depth());
-    const std::vector<Plane> model = reconstruct(encoded, test.config);
-    const Difference ffmpeg_error = compare_planes(planes, decoded_planes, bits);
-    const Difference model_error = compare_planes(planes, model, bits);
     const Difference between = compare_planes(model, decoded_planes, bits);
-    const double gap = std::fabs(ffmpeg_error.psnr - model_error.psnr);
     worst_gap = std::max(worst_gap, gap);
     ++lossy_compared;
     char text[160];
@@ -574,8 +627,9 @@ struct Runner {
     check_invariants(test, encoded);
     std::vector<Plane> decoded_planes;
     std::string error;
-    check(ffmpeg_decode(encoded.codestream, image, scratch, &decoded_planes, &error),
-          test.label + ": ffmpeg: " + error);
+    const bool read = ffmpeg_decode(encoded.codestream, image, scratch, &decoded_planes, &error);
+    if (!read && excused(test.config)) return;
+    check(read, test.label + ": ffmpeg: " + error);
     ++decoded;
   }
 };
@@ -1062,6 +1116,23 @@ void run_cases(unsigned long seed, int argc, char** argv) {
       runner.lossless(test);
     }
 
+    // 4:2:2 whose last tile column is one sample wide at an odd column, so that its chroma
+    // tile-components are empty, in CPRL with tile-parts
+    {
+      Case test;
+      test.frame = "checker_128x96_yuv422_10";
+      test.config.set_format(2, 10, 0, 2, false);
+      test.config.set_image_offset(10, 0);
+      test.config.set_frame(128, 96);
+      test.config.set_tile(64, 96);
+      test.config.set_tile_offset(9, 0);
+      test.config.set_order(4, 2);
+      test.config.set_tile_parts(true);
+      test.config.set_budget(0xffffffffu);
+      check(ffmpeg_limit(test.config) != nullptr, "the 4:2:2 case has no empty tile-component");
+      runner.lossless(test);
+    }
+
     // Pass selection, threshold adaptation and rate control alone, directed and on random blocks
     selection_case();
     adaptation_case();
@@ -1170,6 +1241,8 @@ void run_cases(unsigned long seed, int argc, char** argv) {
   std::printf("9/7 frames against the model's reconstruction: %d, largest PSNR gap %.3f dB\n", runner.lossy_compared,
               runner.worst_gap);
   std::printf("frames whose cut-bin visit kept a group after a skipped one: %d\n", frames_went_on);
+  for (const auto& [reason, count] : runner.unchecked)
+    std::printf("frames left to the model's parser at ffmpeg's limit of %s: %d\n", reason.c_str(), count);
   if (runner.lossy_compared == 0) check(false, "no 9/7 frame was compared");
   if (runner.decoded == 0) check(false, "no frame was decoded");
 }

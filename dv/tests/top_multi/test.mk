@@ -14,7 +14,7 @@ multi_short_TOP    := fj_top
 multi_short_F      := dv/tests/top/tb.f
 multi_short_CPP    := $(TOP_MULTI_CPP)
 multi_short_SEEDS  := 1
-multi_short_CYCLES := 3000000
+multi_short_CYCLES := 70000
 multi_short_ARGS   := $(TOP_MULTI_ARGS)
 
 # Two rounds of eight configurations (orders, layers, tile-parts, 4:2:2, budgets), with shadow
@@ -68,7 +68,8 @@ multi_drops_ARGS       := $(TOP_MULTI_ARGS)
 multi_drops_SIMULATORS := verilator
 multi_drops_OUTSIDE_CI := 1
 
-# Latency of seven channels beside a noise channel and beside a held-full ring; prints the figures
+# Latency of seven channels beside a noise channel and beside a held-full ring, on 5/3 frames and
+# then on 9/7 frames (+irreversible=0 leaves the 9/7 runs out); prints the figures
 TESTS += multi_isolation
 multi_isolation_TOP        := fj_top
 multi_isolation_F          := dv/tests/top/tb.f
