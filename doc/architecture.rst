@@ -342,7 +342,11 @@ The unit is split along these steps:
    * - fj_rate_context
      - frame-context reads and subband weights
    * - fj_rate_geometry
-     - the frame's blocks in order, fixed costs and empty-block bounds
+     - the frame's blocks in order, tile grid, precinct grid and block grid
+   * - fj_rate_geometry_bands
+     - subband rectangles and their regions in each precinct cell
+   * - fj_rate_geometry_totals
+     - empty-block bounds, precinct and tile-part counts
    * - fj_rate_reader
      - record reads, one pass entry a cycle
    * - fj_rate_hull_pool, fj_rate_hull, fj_rate_cross

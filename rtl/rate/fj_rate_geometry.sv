@@ -43,13 +43,7 @@ module fj_rate_geometry
     output logic [PartCountW-1:0] part_count
 );
 
-  localparam int unsigned GeoW = 17;
   localparam int unsigned CountW = 13;
-  localparam int unsigned LowW = 12;
-  localparam int unsigned EmptyTopLsb = LowW + (CostW - LowW) / 2;
-  localparam int unsigned PrecinctLowW = 11;
-  localparam int unsigned PrecinctTopLsb = 22;
-  localparam int unsigned PartLowW = 10;
   localparam int unsigned BaseLowW = 21;
   localparam int unsigned RoundW = 2 ** LevelW;
 
@@ -60,6 +54,7 @@ module fj_rate_geometry
     G_LEVEL,
     G_RESOLUTION,
     G_SHIFT,
+    G_CARRY,
     G_GRID,
     G_SPAN,
     G_CHECK,
@@ -73,137 +68,113 @@ module fj_rate_geometry
     G_DONE
   } geometry_state_e;
 
-  geometry_state_e                             state_q;
+  geometry_state_e                   state_q;
 
   // Tile grid
-  logic            [       GeoW-1:0]           image_x1_q;
-  logic            [       GeoW-1:0]           image_y1_q;
-  logic            [       GeoW-1:0]           column_q;
-  logic            [       GeoW-1:0]           row_q;
-  logic            [       GeoW-1:0]           first_column_end_q;
-  logic            [       GeoW-1:0]           column_end_q;
-  logic            [       GeoW-1:0]           row_end_q;
-  logic                                        column_last_q;
-  logic                                        row_last_q;
-  logic            [       GeoW-1:0]           tx0_q;
-  logic            [       GeoW-1:0]           ty0_q;
-  logic            [       GeoW-1:0]           tx1_q;
-  logic            [       GeoW-1:0]           ty1_q;
-  logic            [ TileIndexW-1:0]           tile_index_q;
+  logic            [       GeoW-1:0] image_x1_q;
+  logic            [       GeoW-1:0] image_y1_q;
+  logic            [       GeoW-1:0] column_q;
+  logic            [       GeoW-1:0] row_q;
+  logic            [       GeoW-1:0] first_column_end_q;
+  logic            [       GeoW-1:0] column_end_q;
+  logic            [       GeoW-1:0] row_end_q;
+  logic                              column_last_q;
+  logic                              row_last_q;
+  logic            [       GeoW-1:0] tx0_q;
+  logic            [       GeoW-1:0] ty0_q;
+  logic            [       GeoW-1:0] tx1_q;
+  logic            [       GeoW-1:0] ty1_q;
+  logic            [ TileIndexW-1:0] tile_index_q;
 
   // Loop counters
-  logic            [ ComponentW-1:0]           component_q;
-  logic            [     LevelW-1:0]           resolution_q;
-  logic            [            1:0]           band_q;
-  logic            [     CountW-1:0]           kx_q;
-  logic            [     CountW-1:0]           ky_q;
-  logic            [     CountW-1:0]           bx_q;
-  logic            [     CountW-1:0]           by_q;
-  logic                                        component_last;
-  logic                                        resolution_last;
-  logic                                        band_last;
-  logic                                        precinct_last;
-  logic                                        block_last;
-  logic            [     CountW-1:0]           wide_last_q;
-  logic            [     CountW-1:0]           high_last_q;
-  logic            [     CountW-1:0]           columns_last_q;
-  logic            [     CountW-1:0]           rows_last_q;
+  logic            [ ComponentW-1:0] component_q;
+  logic            [     LevelW-1:0] resolution_q;
+  logic            [            1:0] band_q;
+  logic            [     CountW-1:0] kx_q;
+  logic            [     CountW-1:0] ky_q;
+  logic            [     CountW-1:0] bx_q;
+  logic            [     CountW-1:0] by_q;
+  logic                              component_last;
+  logic                              resolution_last;
+  logic                              band_last;
+  logic                              precinct_last;
+  logic                              block_last;
+  logic            [     CountW-1:0] wide_last_q;
+  logic            [     CountW-1:0] high_last_q;
+  logic            [     CountW-1:0] columns_last_q;
+  logic            [     CountW-1:0] rows_last_q;
 
   // Tile-component and resolution
-  logic            [       GeoW-1:0]           tcx0_q;
-  logic            [       GeoW-1:0]           tcy0_q;
-  logic            [       GeoW-1:0]           tcx1_q;
-  logic            [       GeoW-1:0]           tcy1_q;
-  logic            [       GeoW-1:0]           trx0_q;
-  logic            [       GeoW-1:0]           try0_q;
-  logic            [       GeoW-1:0]           trx1_q;
-  logic            [       GeoW-1:0]           try1_q;
-  logic            [            3:0]           ppx;
-  logic            [            3:0]           ppy;
-  logic            [            3:0]           band_ppx;
-  logic            [            3:0]           band_ppy;
-  logic            [            3:0]           xcb;
-  logic            [            3:0]           ycb;
-  logic            [            3:0]           ppx_q;
-  logic            [            3:0]           ppy_q;
-  logic            [            3:0]           band_ppx_q;
-  logic            [            3:0]           band_ppy_q;
-  logic            [            3:0]           xcb_q;
-  logic            [            3:0]           ycb_q;
-  logic            [     RoundW-1:0]           x_block_mask_q;
-  logic            [     RoundW-1:0]           y_block_mask_q;
-  logic            [            3:0]           block_log2;
-  logic            [     LevelW-1:0]           reduce;
-  logic            [     LevelW-1:0]           band_level;
-  logic            [     LevelW-1:0]           reduce_q;
-  logic            [     LevelW-1:0]           band_level_q;
-  logic            [     RoundW-1:0]           band_mask_q;
-  logic            [     RoundW-1:0]           round_q;
-  logic            [            3:0]           round_up_q;
+  logic            [       GeoW-1:0] tcx0_q;
+  logic            [       GeoW-1:0] tcy0_q;
+  logic            [       GeoW-1:0] tcx1_q;
+  logic            [       GeoW-1:0] tcy1_q;
+  logic            [       GeoW-1:0] trx0_q;
+  logic            [       GeoW-1:0] try0_q;
+  logic            [       GeoW-1:0] trx1_q;
+  logic            [       GeoW-1:0] try1_q;
+  logic            [            3:0] ppx;
+  logic            [            3:0] ppy;
+  logic            [            3:0] band_ppx;
+  logic            [            3:0] band_ppy;
+  logic            [            3:0] xcb;
+  logic            [            3:0] ycb;
+  logic            [            3:0] ppx_q;
+  logic            [            3:0] ppy_q;
+  logic            [            3:0] band_ppx_q;
+  logic            [            3:0] band_ppy_q;
+  logic            [            3:0] xcb_q;
+  logic            [            3:0] ycb_q;
+  logic            [     RoundW-1:0] x_block_mask_q;
+  logic            [     RoundW-1:0] y_block_mask_q;
+  logic            [            3:0] block_log2;
+  logic            [     LevelW-1:0] reduce;
+  logic            [     LevelW-1:0] band_level;
+  logic            [     LevelW-1:0] reduce_q;
+  logic            [     LevelW-1:0] band_level_q;
+  logic            [     RoundW-1:0] band_mask_q;
+  logic            [     RoundW-1:0] round_q;
+  logic            [            3:0] round_up_q;
 
   // Precinct grid and subbands of the resolution
-  logic            [       GeoW-1:0]           px0_q;
-  logic            [       GeoW-1:0]           py0_q;
-  logic            [     CountW-1:0]           px1_q;
-  logic            [     CountW-1:0]           py1_q;
-  logic                                        spill_x_q;
-  logic                                        spill_y_q;
-  logic                                        resolution_filled_q;
-  logic            [     CountW-1:0]           wide_q;
-  logic            [     CountW-1:0]           high_q;
-  logic            [            2:0][GeoW-1:0] sx0_q;
-  logic            [            2:0][GeoW-1:0] sy0_q;
-  logic            [            2:0][GeoW-1:0] sx1_q;
-  logic            [            2:0][GeoW-1:0] sy1_q;
+  logic            [       GeoW-1:0] px0_q;
+  logic            [       GeoW-1:0] py0_q;
+  logic            [     CountW-1:0] px1_q;
+  logic            [     CountW-1:0] py1_q;
+  logic                              spill_x_q;
+  logic                              spill_y_q;
+  logic                              resolution_filled_q;
+  logic            [     CountW-1:0] wide_q;
+  logic            [     CountW-1:0] high_q;
 
-  // Precinct cell and band regions
-  logic            [       GeoW-1:0]           cell_column_q;
-  logic            [       GeoW-1:0]           cell_column_next_q;
-  logic            [       GeoW-1:0]           cell_row_q;
-  logic            [       GeoW-1:0]           cell_row_next_q;
-  logic            [       GeoW-1:0]           cell_x0_q;
-  logic            [       GeoW-1:0]           cell_y0_q;
-  logic            [       GeoW-1:0]           cell_x1_q;
-  logic            [       GeoW-1:0]           cell_y1_q;
-  logic            [            2:0][GeoW-1:0] rx0_q;
-  logic            [            2:0][GeoW-1:0] ry0_q;
-  logic            [            2:0][GeoW-1:0] rx1_q;
-  logic            [            2:0][GeoW-1:0] ry1_q;
-  logic            [            2:0]           filled;
-  logic            [     CountW-1:0]           band_x0_q;
-  logic            [     CountW-1:0]           band_y0_q;
-  logic            [     CountW-1:0]           band_x1_q;
-  logic            [     CountW-1:0]           band_y1_q;
-  logic                                        band_x_up_q;
-  logic                                        band_y_up_q;
-  logic            [     CountW-1:0]           columns_q;
-  logic            [     CountW-1:0]           rows_q;
-  logic            [      TreeW-1:0]           tree_q;
-  logic            [   SubbandW-1:0]           subband_q;
-  logic                                        first_band_q;
-  logic                                        band_filled;
+  // Block grid of the band in the precinct
+  logic            [     CountW-1:0] band_x0_q;
+  logic            [     CountW-1:0] band_y0_q;
+  logic            [     CountW-1:0] band_x1_q;
+  logic            [     CountW-1:0] band_y1_q;
+  logic                              band_x_up_q;
+  logic                              band_y_up_q;
+  logic            [     CountW-1:0] columns_q;
+  logic            [     CountW-1:0] rows_q;
+  logic            [      TreeW-1:0] tree_q;
+  logic            [   SubbandW-1:0] subband_q;
+  logic                              first_band_q;
+  logic                              band_filled;
+  logic                              band_first;
+  logic                              first_of_precinct;
 
   // Output holding
-  logic                                        hold_valid_q;
-  rate_block_t                                 hold_q;
-  logic                                        out_valid_q;
-  rate_block_t                                 out_q;
-  logic                                        out_free;
-  logic                                        emit;
-  logic            [BlockIndexW-1:0]           block_index_q;
-  addr_t                                       tile_base_q;
-  addr_t                                       next_base_q;
-  logic            [   BaseLowW-1:0]           per_block;
-  logic            [      CostW-1:0]           empty_q;
-  logic            [           31:0]           precinct_q;
-  logic                                        precinct_carry_q;
-  logic                                        precinct_mid_carry_q;
-  logic                                        base_carry_q;
-  logic            [    HeaderW-1:0]           block_units;
-  logic            [    HeaderW-1:0]           units_q;
-  logic                                        units_valid_q;
-  logic                                        empty_carry_q;
-  logic                                        empty_mid_carry_q;
+  logic                              hold_valid_q;
+  rate_block_t                       hold_q;
+  logic                              out_valid_q;
+  rate_block_t                       out_q;
+  logic                              out_free;
+  logic                              emit;
+  logic            [BlockIndexW-1:0] block_index_q;
+  addr_t                             tile_base_q;
+  addr_t                             next_base_q;
+  logic            [   BaseLowW-1:0] per_block;
+  logic                              base_carry_q;
 
   assign out_free        = !out_valid_q || block_ready;
   assign emit            = state_q == G_BLOCKS && (!hold_valid_q || out_free);
@@ -226,7 +197,8 @@ module fj_rate_geometry
         G_COMPONENT:  state_q <= G_LEVEL;
         G_LEVEL:      state_q <= G_RESOLUTION;
         G_RESOLUTION: state_q <= G_SHIFT;
-        G_SHIFT:      state_q <= G_GRID;
+        G_SHIFT:      state_q <= G_CARRY;
+        G_CARRY:      state_q <= G_GRID;
         G_GRID:       state_q <= G_SPAN;
         G_SPAN:       state_q <= G_CHECK;
         G_CHECK: begin
@@ -384,8 +356,12 @@ module fj_rate_geometry
   end
 
   // A corner rounded up is the shifted corner, plus one when bits are
-  // shifted out. The shift and the test take one cycle and the increment
-  // the next.
+  // shifted out. The shift and the test take one cycle, and the increment
+  // the next two, the low part with its carry and then the high part.
+  // Synthesis builds an increment as a chain of small cells, so a whole one
+  // would not fit in a cycle.
+  logic [3:0] round_carry_q;
+
   always_ff @(posedge clk) begin
     if (state_q == G_RESOLUTION) begin
       trx0_q        <= tcx0_q >> reduce_q;
@@ -397,10 +373,19 @@ module fj_rate_geometry
       round_up_q[2] <= (tcx1_q[RoundW-1:0] & round_q) != '0;
       round_up_q[3] <= (tcy1_q[RoundW-1:0] & round_q) != '0;
     end else if (state_q == G_SHIFT) begin
-      trx0_q <= trx0_q + GeoW'(round_up_q[0]);
-      try0_q <= try0_q + GeoW'(round_up_q[1]);
-      trx1_q <= trx1_q + GeoW'(round_up_q[2]);
-      try1_q <= try1_q + GeoW'(round_up_q[3]);
+      {round_carry_q[0], trx0_q[GeoLowW-1:0]} <= (GeoLowW + 1)'(trx0_q[GeoLowW-1:0]) +
+          (GeoLowW + 1)'(round_up_q[0]);
+      {round_carry_q[1], try0_q[GeoLowW-1:0]} <= (GeoLowW + 1)'(try0_q[GeoLowW-1:0]) +
+          (GeoLowW + 1)'(round_up_q[1]);
+      {round_carry_q[2], trx1_q[GeoLowW-1:0]} <= (GeoLowW + 1)'(trx1_q[GeoLowW-1:0]) +
+          (GeoLowW + 1)'(round_up_q[2]);
+      {round_carry_q[3], try1_q[GeoLowW-1:0]} <= (GeoLowW + 1)'(try1_q[GeoLowW-1:0]) +
+          (GeoLowW + 1)'(round_up_q[3]);
+    end else if (state_q == G_CARRY) begin
+      trx0_q[GeoW-1:GeoLowW] <= trx0_q[GeoW-1:GeoLowW] + (GeoW - GeoLowW)'(round_carry_q[0]);
+      try0_q[GeoW-1:GeoLowW] <= try0_q[GeoW-1:GeoLowW] + (GeoW - GeoLowW)'(round_carry_q[1]);
+      trx1_q[GeoW-1:GeoLowW] <= trx1_q[GeoW-1:GeoLowW] + (GeoW - GeoLowW)'(round_carry_q[2]);
+      try1_q[GeoW-1:GeoLowW] <= try1_q[GeoW-1:GeoLowW] + (GeoW - GeoLowW)'(round_carry_q[3]);
     end
   end
 
@@ -439,126 +424,48 @@ module fj_rate_geometry
     end
   end
 
-  // Subband rectangles of the resolution (Annex B.5)
-  // A subband edge is (t + 2^n - 1 - o) >> n for the tile-component edge t
-  // and band level n, where the offset o is 2^(n-1) on the high-pass side and
-  // zero on the low-pass side. That is t >> n plus one when the bits shifted
-  // out exceed o, so it takes a shift and a test, then an increment.
-  for (genvar b = 0; b < 3; b++) begin : g_subband
-    logic              offset_x;
-    logic              offset_y;
-    logic [RoundW-1:0] offset_x_q;
-    logic [RoundW-1:0] offset_y_q;
-    logic [       3:0] up_q;
-
-    // Above resolution 0, HL is band 0, LH band 1 and HH band 2
-    assign offset_x = resolution_q != '0 && b != 1;
-    assign offset_y = resolution_q != '0 && b != 0;
-
-    always_ff @(posedge clk) begin
-      if (state_q == G_LEVEL) begin
-        offset_x_q <= offset_x ? RoundW'((RoundW'(1) << band_level) >> 1) : '0;
-        offset_y_q <= offset_y ? RoundW'((RoundW'(1) << band_level) >> 1) : '0;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (state_q == G_RESOLUTION) begin
-        sx0_q[b] <= tcx0_q >> band_level_q;
-        sy0_q[b] <= tcy0_q >> band_level_q;
-        sx1_q[b] <= tcx1_q >> band_level_q;
-        sy1_q[b] <= tcy1_q >> band_level_q;
-        up_q[0]  <= (tcx0_q[RoundW-1:0] & band_mask_q) > offset_x_q;
-        up_q[1]  <= (tcy0_q[RoundW-1:0] & band_mask_q) > offset_y_q;
-        up_q[2]  <= (tcx1_q[RoundW-1:0] & band_mask_q) > offset_x_q;
-        up_q[3]  <= (tcy1_q[RoundW-1:0] & band_mask_q) > offset_y_q;
-      end else if (state_q == G_SHIFT) begin
-        sx0_q[b] <= sx0_q[b] + GeoW'(up_q[0]);
-        sy0_q[b] <= sy0_q[b] + GeoW'(up_q[1]);
-        sx1_q[b] <= sx1_q[b] + GeoW'(up_q[2]);
-        sy1_q[b] <= sy1_q[b] + GeoW'(up_q[3]);
-      end
-    end
-
-    // Band region of the precinct cell
-    always_ff @(posedge clk) begin
-      if (state_q == G_CLIP) begin
-        rx0_q[b] <= sx0_q[b] > cell_x0_q ? sx0_q[b] : cell_x0_q;
-        ry0_q[b] <= sy0_q[b] > cell_y0_q ? sy0_q[b] : cell_y0_q;
-        rx1_q[b] <= sx1_q[b] < cell_x1_q ? sx1_q[b] : cell_x1_q;
-        ry1_q[b] <= sy1_q[b] < cell_y1_q ? sy1_q[b] : cell_y1_q;
-      end
-    end
-
-    assign filled[b] = rx0_q[b] < rx1_q[b] && ry0_q[b] < ry1_q[b];
-  end
-
-  // Precinct cell in subband coordinates. The cell's column and row in the
-  // precinct grid, and the ones after them, move with the loop counters, so
-  // the edges need only a shift, which G_PRECINCT takes before the clip in
-  // G_CLIP.
-  always_ff @(posedge clk) begin
-    if (state_q == G_CHECK || (advance && precinct_last)) begin
-      cell_column_q      <= px0_q;
-      cell_column_next_q <= px0_q + 1'b1;
-      cell_row_q         <= py0_q;
-      cell_row_next_q    <= py0_q + 1'b1;
-    end else if (advance) begin
-      if (kx_q == wide_last_q) begin
-        cell_column_q      <= px0_q;
-        cell_column_next_q <= px0_q + 1'b1;
-        cell_row_q         <= cell_row_next_q;
-        cell_row_next_q    <= cell_row_next_q + 1'b1;
-      end else begin
-        cell_column_q      <= cell_column_next_q;
-        cell_column_next_q <= cell_column_next_q + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (state_q == G_PRECINCT) begin
-      cell_x0_q <= cell_column_q << band_ppx_q;
-      cell_y0_q <= cell_row_q << band_ppy_q;
-      cell_x1_q <= cell_column_next_q << band_ppx_q;
-      cell_y1_q <= cell_row_next_q << band_ppy_q;
-    end
-  end
+  // Subbands of the resolution and their regions in the precinct cell
+  fj_rate_geometry_bands u_bands (
+      .clk            (clk),
+      .level_step     (state_q == G_LEVEL),
+      .resolution_step(state_q == G_RESOLUTION),
+      .shift_step     (state_q == G_SHIFT),
+      .carry_step     (state_q == G_CARRY),
+      .precinct_step  (state_q == G_PRECINCT),
+      .clip_step      (state_q == G_CLIP),
+      .restart        (state_q == G_CHECK || (advance && precinct_last)),
+      .advance        (advance),
+      .row_end        (kx_q == wide_last_q),
+      .resolution     (resolution_q),
+      .band           (band_q),
+      .band_level     (band_level),
+      .band_level_held(band_level_q),
+      .band_mask      (band_mask_q),
+      .band_ppx       (band_ppx_q),
+      .band_ppy       (band_ppy_q),
+      .tcx0           (tcx0_q),
+      .tcy0           (tcy0_q),
+      .tcx1           (tcx1_q),
+      .tcy1           (tcy1_q),
+      .px0            (px0_q),
+      .py0            (py0_q),
+      .region_x0      (region_x0),
+      .region_y0      (region_y0),
+      .region_x1      (region_x1),
+      .region_y1      (region_y1),
+      .band_filled    (band_filled),
+      .band_first     (band_first)
+  );
 
   // Block grid of the band in the precinct (Annex B.7)
+  assign first_of_precinct = first_band_q && bx_q == '0 && by_q == '0;
+
   logic [ GeoW-1:0] region_x0;
   logic [ GeoW-1:0] region_y0;
   logic [ GeoW-1:0] region_x1;
   logic [ GeoW-1:0] region_y1;
   logic [TreeW-1:0] column_levels;
   logic [TreeW-1:0] row_levels;
-
-  // A case rather than an index, because band_q could address a fourth band
-  always_comb begin
-    case (band_q)
-      2'd1: begin
-        region_x0   = rx0_q[1];
-        region_y0   = ry0_q[1];
-        region_x1   = rx1_q[1];
-        region_y1   = ry1_q[1];
-        band_filled = filled[1];
-      end
-      2'd2: begin
-        region_x0   = rx0_q[2];
-        region_y0   = ry0_q[2];
-        region_x1   = rx1_q[2];
-        region_y1   = ry1_q[2];
-        band_filled = filled[2];
-      end
-      default: begin
-        region_x0   = rx0_q[0];
-        region_y0   = ry0_q[0];
-        region_x1   = rx1_q[0];
-        region_y1   = ry1_q[0];
-        band_filled = filled[0];
-      end
-    endcase
-  end
 
   // The band region's ends are shifted to the block grid in G_BAND, the end
   // rounded up by the same test as above, and the block counts follow in
@@ -596,8 +503,7 @@ module fj_rate_geometry
       band_y1_q <= CountW'(region_y1 >> ycb_q);
       band_x_up_q <= (region_x1[RoundW-1:0] & x_block_mask_q) != '0;
       band_y_up_q <= (region_y1[RoundW-1:0] & y_block_mask_q) != '0;
-      first_band_q  <= band_q == 2'd0 || (band_q == 2'd1 && !filled[0]) ||
-          (band_q == 2'd2 && !filled[0] && !filled[1]);
+      first_band_q <= band_first;
       bx_q <= '0;
       by_q <= '0;
     end else if (emit) begin
@@ -641,7 +547,7 @@ module fj_rate_geometry
       hold_q.record_addr       <= tile_base_q + (addr_t'(block_index_q) << 9);
       hold_q.subband           <= subband_q;
       hold_q.tree_levels       <= tree_q;
-      hold_q.first_of_precinct <= first_band_q && bx_q == '0 && by_q == '0;
+      hold_q.first_of_precinct <= first_of_precinct;
       hold_q.tile_last         <= 1'b0;
       hold_q.frame_last        <= 1'b0;
       if (hold_valid_q) out_q <= hold_q;
@@ -683,110 +589,24 @@ module fj_rate_geometry
   end
 
   // Totals
-  assign block_units = HeaderW'(tree_q) + (HeaderW'(layers_m1) << 1) +
-      ((first_band_q && bx_q == '0 && by_q == '0) ? HeaderW'(UnitsPerByte) * (HeaderW'(layers_m1) + 1'b1) : '0);
-
-  // The empty units of a block are added a cycle after it leaves, the low
-  // part first, its carry into the middle part a cycle later and the middle
-  // part's carry into the top part a cycle after that. Synthesis builds such
-  // increments as ripple chains, so each part is kept short.
-  always_ff @(posedge clk) begin
-    if (!rst_n || start) begin
-      units_valid_q <= 1'b0;
-    end else begin
-      units_valid_q <= emit;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (emit) units_q <= block_units;
-  end
-
-  // The precinct count is split the same way.
-  always_ff @(posedge clk) begin
-    if (start) begin
-      empty_q              <= '0;
-      precinct_q           <= '0;
-      empty_carry_q        <= 1'b0;
-      empty_mid_carry_q    <= 1'b0;
-      precinct_carry_q     <= 1'b0;
-      precinct_mid_carry_q <= 1'b0;
-    end else begin
-      {empty_carry_q, empty_q[LowW-1:0]} <= (LowW + 1)'(empty_q[LowW-1:0]) +
-          (units_valid_q ? (LowW + 1)'(units_q) : '0);
-      {empty_mid_carry_q, empty_q[EmptyTopLsb-1:LowW]} <= (EmptyTopLsb - LowW + 1)'(
-          empty_q[EmptyTopLsb-1:LowW]) + (EmptyTopLsb - LowW + 1)'(empty_carry_q);
-      empty_q[CostW-1:EmptyTopLsb] <= empty_q[CostW-1:EmptyTopLsb] +
-          (CostW - EmptyTopLsb)'(empty_mid_carry_q);
-      precinct_carry_q <= 1'b0;
-      if (state_q == G_PRECINCT && band_q == '0) begin
-        {precinct_carry_q, precinct_q[PrecinctLowW-1:0]} <= (PrecinctLowW + 1)'(precinct_q[PrecinctLowW-1:0]) + 1'b1;
-      end
-      {precinct_mid_carry_q, precinct_q[PrecinctTopLsb-1:PrecinctLowW]} <= (PrecinctTopLsb - PrecinctLowW + 1)'(
-          precinct_q[PrecinctTopLsb-1:PrecinctLowW]) + (PrecinctTopLsb - PrecinctLowW + 1)'(precinct_carry_q);
-      precinct_q[31:PrecinctTopLsb] <= precinct_q[31:PrecinctTopLsb] + (32 - PrecinctTopLsb)'(precinct_mid_carry_q);
-    end
-  end
-
-  // Tile-parts. A tile has one for each value of the progression's first
-  // index that has a packet in it (the layer in LRCP, the resolution in RLCP
-  // and RPCL, the component in CPRL), or one in all with PCRL or without
-  // TILE_PARTS. A resolution has packets when its rectangle is not empty.
-  logic                     has_packets;
-  logic                     tile_seen_q;
-  logic [    2**LevelW-1:0] resolution_seen_q;
-  logic [2**ComponentW-1:0] component_seen_q;
-  logic [              2:0] part_step;
-  logic [              2:0] part_step_q;
-  logic [   PartCountW-1:0] part_q;
-
-  assign has_packets = state_q == G_CHECK && wide_q != '0 && high_q != '0;
-
-  always_comb begin
-    part_step = '0;
-    if (has_packets) begin
-      if (!tile_parts || order == ORDER_PCRL) begin
-        part_step = 3'(!tile_seen_q);
-      end else if (order == ORDER_LRCP) begin
-        part_step = tile_seen_q ? '0 : 3'(layers_m1) + 1'b1;
-      end else if (order == ORDER_CPRL) begin
-        part_step = 3'(!component_seen_q[component_q]);
-      end else begin
-        part_step = 3'(!resolution_seen_q[resolution_q]);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (state_q == G_TILE) begin
-      tile_seen_q       <= 1'b0;
-      resolution_seen_q <= '0;
-      component_seen_q  <= '0;
-    end else if (has_packets) begin
-      tile_seen_q                     <= 1'b1;
-      resolution_seen_q[resolution_q] <= 1'b1;
-      component_seen_q[component_q]   <= 1'b1;
-    end
-  end
-
-  // The count takes each step a cycle late, and the carry of its low part
-  // a cycle after that
-  logic part_carry_q;
-
-  always_ff @(posedge clk) begin
-    if (start) begin
-      part_step_q  <= '0;
-      part_q       <= '0;
-      part_carry_q <= 1'b0;
-    end else begin
-      part_step_q <= part_step;
-      {part_carry_q, part_q[PartLowW-1:0]} <= (PartLowW + 1)'(part_q[PartLowW-1:0]) + (PartLowW + 1)'(part_step_q);
-      part_q[PartCountW-1:PartLowW] <= part_q[PartCountW-1:PartLowW] + (PartCountW - PartLowW)'(part_carry_q);
-    end
-  end
-
-  assign empty_units    = empty_q;
-  assign precinct_count = precinct_q;
-  assign part_count     = part_q;
+  fj_rate_geometry_totals u_totals (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .start            (start),
+      .layers_m1        (layers_m1),
+      .order            (order),
+      .tile_parts       (tile_parts),
+      .tile_start       (state_q == G_TILE),
+      .has_packets      (state_q == G_CHECK && wide_q != '0 && high_q != '0),
+      .component        (component_q),
+      .resolution       (resolution_q),
+      .precinct_start   (state_q == G_PRECINCT && band_q == '0),
+      .emit             (emit),
+      .tree_depth       (tree_q),
+      .first_of_precinct(first_of_precinct),
+      .empty_units      (empty_units),
+      .precinct_count   (precinct_count),
+      .part_count       (part_count)
+  );
 
 endmodule

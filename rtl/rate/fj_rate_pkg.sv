@@ -53,6 +53,11 @@ package fj_rate_pkg;
     SIZE_DIVIDE
   } size_step_e;
 
+  // Reference-grid coordinates of the block walk, and the low part of a
+  // corner that is rounded up in one step, the high part in the next
+  localparam int unsigned GeoW = 17;
+  localparam int unsigned GeoLowW = 9;
+
   // Tile-parts of a frame, at most six a tile
   localparam int unsigned PartCountW = TileIndexW + 3;
 

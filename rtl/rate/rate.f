@@ -1,6 +1,8 @@
 rtl/rate/fj_rate_pkg.sv
 rtl/rate/fj_rate_sum.sv
 rtl/rate/fj_rate_context.sv
+rtl/rate/fj_rate_geometry_bands.sv
+rtl/rate/fj_rate_geometry_totals.sv
 rtl/rate/fj_rate_geometry.sv
 rtl/rate/fj_rate_reader.sv
 rtl/rate/fj_rate_cross.sv
