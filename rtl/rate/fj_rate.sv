@@ -256,8 +256,9 @@ module fj_rate
     end
   end
 
-  // Valid and ready outputs are gated with the reset, so they are low in
-  // its first cycle too
+  // The ready is gated with the reset, so no frame is taken in its first
+  // cycle. The valid outputs come straight from flops and are low from the
+  // first edge in reset, which keeps the reset tree off the output paths.
   assign frame_coded.ready = rst_n && ready_q;
 
   always_ff @(posedge clk) begin
@@ -630,12 +631,12 @@ module fj_rate
 
   assign frame_decided.data = decision;
 
-  assign frame_decided.valid = rst_n && decided_valid_q;
+  assign frame_decided.valid = decided_valid_q;
 
   // Kept passes of each block
   assign keep_in_valid = keep_read && block_valid && block_final;
   assign block_keep.data = keep_out;
-  assign block_keep.valid = rst_n && keep_out_valid;
+  assign block_keep.valid = keep_out_valid;
 
   always_comb begin
     keep_in             = '0;
@@ -736,6 +737,6 @@ module fj_rate
 
   assign poison.data  = poison_q;
 
-  assign poison.valid = rst_n && poison_valid_q;
+  assign poison.valid = poison_valid_q;
 
 endmodule

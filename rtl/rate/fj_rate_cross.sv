@@ -2,10 +2,11 @@
 // distortions and unsigned lengths. The distortions arrive as four signed
 // 16-bit-aligned pieces each (the difference of two points taken piece by
 // piece, without carries), and each length is cut into two 11-bit halves.
-// Each half is multiplied in parts of 4, 4 and 3 bits, so the first stage
-// holds only 17 x 4 multiplies. The next stage sums the parts of each side
-// and the two after take the difference of the sides. We then fold the
-// results into 16-bit columns and resolve the sign over four stages.
+// The first stage forms each piece's product with each half in carry-save
+// form, so no carry chain follows the wide fan-out of the length bits, and
+// the second stage adds the two vectors. The two after take the difference
+// of the sides. We then fold the results into 16-bit columns and resolve the
+// sign over four stages.
 module fj_rate_cross
   import fj_rate_pkg::*;
 (
@@ -18,9 +19,6 @@ module fj_rate_cross
 );
 
   localparam int unsigned HalfW = LenSumW / 2;
-  localparam int unsigned NumParts = 3;
-  localparam int unsigned PartW = 4;
-  localparam int unsigned PartProductW = 17 + PartW + 1;
   localparam int unsigned ProductW = 17 + HalfW + 1;
   localparam int unsigned ColumnW = ProductW + 1;
   localparam int unsigned PairW = ColumnW + 16 + 1;
@@ -29,53 +27,72 @@ module fj_rate_cross
   localparam int unsigned SideW = ProductW + 1;
   localparam int unsigned Columns = CrossPieces + 1;
 
-  logic [1:0][NumParts-1:0][PartW:0] lj_part;
-  logic [1:0][NumParts-1:0][PartW:0] lt_part;
+  typedef logic [SideW-1:0] side_t;
 
-  for (genvar k = 0; k < 2; k++) begin : g_halves
-    for (genvar p = 0; p < NumParts; p++) begin : g_parts
-      localparam int unsigned Width = p == NumParts - 1 ? HalfW - PartW * (NumParts - 1) : PartW;
+  // Rows of one product, a piece times one length half, taken down to two
+  // by rows of full adders. The sum and the carries are exact modulo
+  // 2^SideW, which holds the signed product.
+  function automatic logic [1:0][SideW-1:0] carry_save(input logic signed [16:0] piece,
+                                                       input logic [HalfW-1:0] half);
+    side_t rows[HalfW];
+    side_t sum;
+    side_t carry;
+    int unsigned count;
+    int unsigned next;
 
-      assign lj_part[k][p] = (PartW + 1)'(lj[HalfW*k+PartW*p+:Width]);
-      assign lt_part[k][p] = (PartW + 1)'(lt[HalfW*k+PartW*p+:Width]);
+    for (int unsigned b = 0; b < HalfW; b++) begin
+      rows[b] = half[b] ? side_t'($signed(piece)) << b : '0;
     end
-  end
+    count = HalfW;
+    for (int unsigned level = 0; level < HalfW; level++) begin
+      if (count > 2) begin
+        next = 0;
+        for (int unsigned k = 0; k + 2 < HalfW; k += 3) begin
+          if (k + 2 < count) begin
+            sum          = rows[k] ^ rows[k+1] ^ rows[k+2];
+            carry        = (rows[k] & rows[k+1]) | (rows[k] & rows[k+2]) | (rows[k+1] & rows[k+2]);
+            rows[next]   = sum;
+            rows[next+1] = carry << 1;
+            next         = next + 2;
+          end
+        end
+        for (int unsigned k = 0; k < HalfW; k++) begin
+          if (k >= count - count % 3 && k < count) begin
+            rows[next] = rows[k];
+            next       = next + 1;
+          end
+        end
+        count = next;
+      end
+    end
+    carry_save = {rows[1], rows[0]};
+  endfunction
 
-  // Stage 1: partial products of the length parts
-  logic [1:0][NumParts-1:0][PartProductW-1:0] left_q [CrossPieces];
-  logic [1:0][NumParts-1:0][PartProductW-1:0] right_q[CrossPieces];
+  // Stage 1: carry-save products of each piece with each length half
+  logic [1:0][1:0][SideW-1:0] left_q [CrossPieces];
+  logic [1:0][1:0][SideW-1:0] right_q[CrossPieces];
 
   for (genvar i = 0; i < CrossPieces; i++) begin : g_products
     for (genvar k = 0; k < 2; k++) begin : g_half
-      for (genvar p = 0; p < NumParts; p++) begin : g_part
-        always_ff @(posedge clk) begin
-          left_q[i][k][p]  <= PartProductW'($signed(dj[i]) * $signed(lt_part[k][p]));
-          right_q[i][k][p] <= PartProductW'($signed(dt[i]) * $signed(lj_part[k][p]));
-        end
+      always_ff @(posedge clk) begin
+        left_q[i][k]  <= carry_save(dj[i], lt[HalfW*k+:HalfW]);
+        right_q[i][k] <= carry_save(dt[i], lj[HalfW*k+:HalfW]);
       end
     end
   end
 
-  // Stage 2: the parts of each side summed, for each piece and half
+  // Stage 2: the two vectors of each product added
   logic signed [SideW-1:0] left_low_q  [CrossPieces];
   logic signed [SideW-1:0] left_high_q [CrossPieces];
   logic signed [SideW-1:0] right_low_q [CrossPieces];
   logic signed [SideW-1:0] right_high_q[CrossPieces];
 
-  function automatic logic signed [SideW-1:0] side_sum(
-      input logic [NumParts-1:0][PartProductW-1:0] parts);
-    side_sum = '0;
-    for (int unsigned p = 0; p < NumParts; p++) begin
-      side_sum = side_sum + (SideW'($signed(parts[p])) <<< (PartW * p));
-    end
-  endfunction
-
   for (genvar i = 0; i < CrossPieces; i++) begin : g_sides
     always_ff @(posedge clk) begin
-      left_low_q[i]   <= side_sum(left_q[i][0]);
-      left_high_q[i]  <= side_sum(left_q[i][1]);
-      right_low_q[i]  <= side_sum(right_q[i][0]);
-      right_high_q[i] <= side_sum(right_q[i][1]);
+      left_low_q[i]   <= left_q[i][0][0] + left_q[i][0][1];
+      left_high_q[i]  <= left_q[i][1][0] + left_q[i][1][1];
+      right_low_q[i]  <= right_q[i][0][0] + right_q[i][0][1];
+      right_high_q[i] <= right_q[i][1][0] + right_q[i][1][1];
     end
   end
 

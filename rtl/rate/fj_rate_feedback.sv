@@ -116,7 +116,7 @@ module fj_rate_feedback
     else if (direct_send) feedback_q <= finish(formed, early_q ? early_axi_q : done_axi);
   end
 
-  assign feedback.valid = rst_n && feedback_valid_q;
+  assign feedback.valid = feedback_valid_q;
   assign feedback.data  = feedback_q;
 
 endmodule

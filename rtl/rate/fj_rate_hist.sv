@@ -50,61 +50,66 @@ module fj_rate_hist
     S_FOUND
   } search_state_e;
 
-  search_state_e                    state_q;
+  search_state_e state_q;
 
-  // Group totals and the valid bit of every word
-  logic          [       CostW-1:0] total_q            [NumBinGroups];
-  logic          [NumBinGroups-1:0] word_valid_q;
+  // Group totals in three parts, and the valid bit of every word
+  localparam int unsigned TopW = CostW - TopLsb;
+
+  logic        [      ThirdW-1:0] total_low_q        [NumBinGroups];
+  logic        [      ThirdW-1:0] total_middle_q     [NumBinGroups];
+  logic        [        TopW-1:0] total_top_q        [NumBinGroups];
+  logic        [NumBinGroups-1:0] word_valid_q;
+  logic                           clear_q;
 
   // Read-modify-write of one bin
-  logic                             ram_read;
-  logic          [   BinGroupW-1:0] ram_read_addr;
-  logic          [       WordW-1:0] ram_rdata;
-  logic                             modify_q;
-  logic          [        BinW-1:0] modify_bin_q;
-  logic          [    BinLanes-1:0] modify_lane_q;
-  logic          [       CostW-1:0] modify_cost_q;
-  logic                             bypass;
-  logic          [       WordW-1:0] old_word;
-  logic          [       CostW-1:0] old_lane;
-  logic                             write_q;
-  logic          [        BinW-1:0] write_bin_q;
-  logic          [       HighW-1:0] write_cost_q;
-  logic          [       WordW-1:0] write_word_q;
-  logic          [        LowW-1:0] write_low_q;
-  logic                             write_carry_q;
-  logic          [       HighW-1:0] write_high_q;
-  logic          [       CostW-1:0] new_lane;
-  logic          [       WordW-1:0] new_word;
-  logic                             written_q;
-  logic          [   BinGroupW-1:0] written_group_q;
+  logic                           ram_read;
+  logic        [   BinGroupW-1:0] ram_read_addr;
+  logic        [       WordW-1:0] ram_rdata;
+  logic                           modify_q;
+  logic        [        BinW-1:0] modify_bin_q;
+  logic        [    BinLanes-1:0] modify_lane_q;
+  logic        [       CostW-1:0] modify_cost_q;
+  logic                           bypass;
+  logic        [       WordW-1:0] old_word;
+  logic        [       CostW-1:0] old_lane;
+  logic                           write_q;
+  logic        [        BinW-1:0] write_bin_q;
+  logic        [       HighW-1:0] write_cost_q;
+  logic        [       WordW-1:0] write_word_q;
+  logic        [        LowW-1:0] write_low_q;
+  logic                           write_carry_q;
+  logic        [       HighW-1:0] write_high_q;
+  logic        [       CostW-1:0] new_lane;
+  logic        [       WordW-1:0] new_word;
+  logic                           written_q;
+  logic        [   BinGroupW-1:0] written_group_q;
 
   // Search
-  logic          [   BinGroupW-1:0] group_q;
-  logic          [       CostW-1:0] sum_q;
-  logic          [       CostW-1:0] sum_before_q;
-  logic          [   BinGroupW-1:0] group_before_q;
-  logic                             sum_step_q;
-  logic                             group_hit;
-  logic          [   BinGroupW-1:0] cut_group_q;
-  logic          [       CostW-1:0] above_group_q;
-  logic          [       CostW-1:0] lane_q             [    BinLanes];
-  logic          [       CostW-1:0] partner_q          [    BinLanes];
-  logic          [             2:0] prefix_step_q;
-  logic          [             1:0] prefix_phase_q;
-  logic          [    BinLanes-1:0] prefix_carry_q;
-  logic signed   [      AllotW-1:0] remaining_q;
-  logic                             remaining_borrow_q;
-  logic                             remaining_top_q;
-  logic          [    BinLanes-1:0] lane_greater_q;
-  logic          [    BinLaneW-1:0] lane_hit;
-  logic          [       CostW-1:0] lane_above;
-  logic          [    BinLaneW-1:0] lane_hit_q;
-  logic          [       CostW-1:0] lane_above_q;
-  logic                             above_carry_q;
-  logic                             read_pending_q;
-  logic          [        ThirdW:0] remaining_middle;
-  logic          [        ThirdW:0] above_middle;
+  logic        [   BinGroupW-1:0] group_q;
+  logic        [       CostW-1:0] sum_q;
+  logic        [       CostW-1:0] sum_before_q;
+  logic        [   BinGroupW-1:0] group_before_q;
+  logic                           sum_step_q;
+  logic                           group_hit;
+  logic        [   BinGroupW-1:0] cut_group_q;
+  logic        [       CostW-1:0] above_group_q;
+  logic        [       CostW-1:0] lane_q             [    BinLanes];
+  logic        [       CostW-1:0] partner_q          [    BinLanes];
+  logic        [             2:0] prefix_step_q;
+  logic        [             1:0] prefix_phase_q;
+  logic        [    BinLanes-1:0] prefix_carry_q;
+  logic signed [      AllotW-1:0] remaining_q;
+  logic                           remaining_borrow_q;
+  logic                           remaining_top_q;
+  logic        [    BinLanes-1:0] lane_greater_q;
+  logic        [    BinLaneW-1:0] lane_hit;
+  logic        [       CostW-1:0] lane_above;
+  logic        [    BinLaneW-1:0] lane_hit_q;
+  logic        [       CostW-1:0] lane_above_q;
+  logic                           above_carry_q;
+  logic                           read_pending_q;
+  logic        [        ThirdW:0] remaining_middle;
+  logic        [        ThirdW:0] above_middle;
 
   // Updates
   // A bin update reads its word, registers the old word and the low half of
@@ -132,19 +137,59 @@ module fj_rate_hist
     end
   end
 
+  // The clear is registered, which keeps the frame sequence's decode off
+  // the wide fan-out. No add is in flight within a cycle of a clear.
   always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
+    if (!rst_n) clear_q <= 1'b0;
+    else clear_q <= clear;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear_q) begin
       word_valid_q <= '0;
     end else if (write_q) begin
       word_valid_q[write_bin_q[BinW-1:BinLaneW]] <= 1'b1;
     end
   end
 
+  // Group totals follow the word's update, one part a stage, each with the
+  // carry of the part below. A later add of the same group reads each part
+  // two cycles after it was written.
+  logic [TopLsb-ThirdW-1:0] total_middle_cost_q;
+  logic [         TopW-1:0] total_top_cost_q;
+  logic                     total_low_carry_q;
+  logic                     total_middle_carry_q;
+  logic [         ThirdW:0] total_low_sum;
+  logic [         ThirdW:0] total_middle_sum;
+
+  assign total_low_sum = (ThirdW + 1)'(total_low_q[modify_bin_q[BinW-1:BinLaneW]]) +
+      (ThirdW + 1)'(modify_cost_q[ThirdW-1:0]);
+  assign total_middle_sum = (ThirdW + 1)'(total_middle_q[write_bin_q[BinW-1:BinLaneW]]) +
+      (ThirdW + 1)'(total_middle_cost_q) + (ThirdW + 1)'(total_low_carry_q);
+
   always_ff @(posedge clk) begin
-    if (clear) begin
-      for (int unsigned g = 0; g < NumBinGroups; g++) total_q[g] <= '0;
-    end else if (add_valid) begin
-      total_q[add_bin[BinW-1:BinLaneW]] <= total_q[add_bin[BinW-1:BinLaneW]] + add_cost;
+    if (modify_q) begin
+      total_low_carry_q   <= total_low_sum[ThirdW];
+      total_middle_cost_q <= modify_cost_q[TopLsb-1:ThirdW];
+      total_top_cost_q    <= modify_cost_q[CostW-1:TopLsb];
+    end
+    if (write_q) total_middle_carry_q <= total_middle_sum[ThirdW];
+  end
+
+  always_ff @(posedge clk) begin
+    if (clear_q) begin
+      for (int unsigned g = 0; g < NumBinGroups; g++) begin
+        total_low_q[g]    <= '0;
+        total_middle_q[g] <= '0;
+        total_top_q[g]    <= '0;
+      end
+    end else begin
+      if (modify_q) total_low_q[modify_bin_q[BinW-1:BinLaneW]] <= total_low_sum[ThirdW-1:0];
+      if (write_q) total_middle_q[write_bin_q[BinW-1:BinLaneW]] <= total_middle_sum[ThirdW-1:0];
+      if (written_q) begin
+        total_top_q[written_group_q] <= total_top_q[written_group_q] + total_top_cost_q +
+            TopW'(total_middle_carry_q);
+      end
     end
   end
 
@@ -256,10 +301,10 @@ module fj_rate_hist
       sum_q        <= '0;
       sum_before_q <= '0;
     end else if (state_q == S_GROUPS) begin
-      group_q        <= group_q - 1'b1;
+      group_q <= group_q - 1'b1;
       group_before_q <= group_q;
-      sum_before_q   <= sum_q;
-      sum_q          <= sum_q + total_q[group_q];
+      sum_before_q <= sum_q;
+      sum_q <= sum_q + {total_top_q[group_q], total_middle_q[group_q], total_low_q[group_q]};
       if (group_hit) begin
         cut_group_q   <= group_before_q;
         above_group_q <= sum_before_q;

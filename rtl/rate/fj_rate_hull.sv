@@ -423,23 +423,62 @@ module fj_rate_hull
     walk_xe_q <= exact_point[walk_e];
   end
 
-  // Walk stage 2: low half of the gain, length and header bits
-  logic [  HalfDistW:0] gain_low_q;
-  logic [HalfDistW-1:0] gain_de_high_q;
-  logic [HalfDistW-1:0] gain_da_high_q;
-  logic [  LenSumW-1:0] spent_q;
-  logic [  HeaderW-1:0] header_q;
-  logic [  HeaderW-1:0] exact_q;
-  logic [  HeaderW-1:0] first_units;
+  // Walk stage 2: the gain and the length in pieces, and the header bits.
+  // Each piece of the gain is taken both with and without a borrow from the
+  // piece below, so that stage 3 only selects. The borrows are resolved a
+  // stage later, rather than by a select in this stage, because synthesis
+  // folds such a select back into one long subtract.
+  localparam int unsigned GainPieces = 4;
+  localparam int unsigned GainPieceW = 16;
+  localparam int unsigned GainTopW = DistSumW - GainPieceW * (GainPieces - 1) + 1;
+  localparam int unsigned SpentLowW = 13;
+  localparam int unsigned SpentHighW = LenSumW - SpentLowW;
+
+  logic [GainPieces-2:0][GainPieceW-1:0] gain_piece_q;
+  logic [GainPieces-2:0][GainPieceW-1:0] gain_piece_less_q;
+  logic [GainPieces-2:0]                 gain_borrow_q;
+  logic [GainPieces-2:0]                 gain_borrow_less_q;
+  logic [  GainTopW-1:0]                 gain_top_piece_q;
+  logic [  GainTopW-1:0]                 gain_top_piece_less_q;
+  logic [ SpentLowW-1:0]                 spent_low_q;
+  logic                                  spent_borrow_q;
+  logic [SpentHighW-1:0]                 spent_end_high_q;
+  logic [SpentHighW-1:0]                 spent_start_high_q;
+  logic [   HeaderW-1:0]                 header_q;
+  logic [   HeaderW-1:0]                 exact_q;
+  logic [   HeaderW-1:0]                 first_units;
 
   assign first_units = HeaderW'(width_q) - HeaderW'(2) + HeaderW'(info.zero_planes) +
       HeaderW'(info.block.tree_levels) + HeaderW'(17) * HeaderW'(layers_m1);
 
+  for (genvar i = 0; i < GainPieces - 1; i++) begin : g_gain_pieces
+    logic [GainPieceW-1:0] end_piece;
+    logic [GainPieceW-1:0] start_piece;
+
+    assign end_piece   = walk_de_q[GainPieceW*i+:GainPieceW];
+    assign start_piece = walk_da_q[GainPieceW*i+:GainPieceW];
+
+    always_ff @(posedge clk) begin
+      {gain_borrow_q[i], gain_piece_q[i]} <= {1'b0, end_piece} - {1'b0, start_piece};
+      {gain_borrow_less_q[i], gain_piece_less_q[i]} <= {1'b0, end_piece} - {1'b0, start_piece} -
+          (GainPieceW + 1)'(1);
+    end
+  end
+
+  // The top piece is signed and one bit wider, so it holds the sign of the gain
+  logic signed [GainTopW-1:0] end_top;
+  logic signed [GainTopW-1:0] start_top;
+
+  assign end_top   = GainTopW'($signed(walk_de_q[DistSumW-1:GainPieceW*(GainPieces-1)]));
+  assign start_top = GainTopW'($signed(walk_da_q[DistSumW-1:GainPieceW*(GainPieces-1)]));
+
   always_ff @(posedge clk) begin
-    gain_low_q <= {1'b0, walk_de_q[HalfDistW-1:0]} - {1'b0, walk_da_q[HalfDistW-1:0]};
-    gain_de_high_q <= walk_de_q[DistSumW-1:HalfDistW];
-    gain_da_high_q <= walk_da_q[DistSumW-1:HalfDistW];
-    spent_q <= walk_le_q - walk_la_q;
+    gain_top_piece_q <= end_top - start_top;
+    gain_top_piece_less_q <= end_top - start_top - GainTopW'(1);
+    {spent_borrow_q, spent_low_q} <= {1'b0, walk_le_q[SpentLowW-1:0]} -
+        {1'b0, walk_la_q[SpentLowW-1:0]};
+    spent_end_high_q <= walk_le_q[LenSumW-1:SpentLowW];
+    spent_start_high_q <= walk_la_q[LenSumW-1:SpentLowW];
     exact_q <= walk_xe_q - walk_xa_q;
     header_q       <= HeaderW'(walk_end_q[0] - walk_first_q[0]) * HeaderW'(width_q) +
         HeaderW'(codeword_bits(
@@ -449,17 +488,31 @@ module fj_rate_hull
     )) + (walk_first_q[0] == '0 ? first_units : '0);
   end
 
-  // Walk stage 3: high half of the gain with the borrow, and the low part
-  // of the cost (seven bytes of length and the header bits, in units)
+  // Walk stage 3: the gain's pieces picked by their borrows, the high part
+  // of the length, and the low part of the cost (seven bytes of length and
+  // the header bits, in units)
   localparam int unsigned CostPartW = 13;
 
-  logic signed [  HalfDistW:0] gain_high_q;
-  logic        [HalfDistW-1:0] gain_low_part_q;
-  logic        [CostPartW-1:0] spent_inverse;
-  logic        [CostPartW+1:0] cost_low;
-  logic        [CostPartW-1:0] cost_low_q;
-  logic        [          1:0] cost_carry_q;
-  logic        [  LenSumW-1:0] spent_part_q;
+  logic signed [   HalfDistW:0] gain_high_q;
+  logic        [ HalfDistW-1:0] gain_low_part_q;
+  logic        [ CostPartW-1:0] spent_inverse;
+  logic        [ CostPartW+1:0] cost_low;
+  logic        [ CostPartW-1:0] cost_low_q;
+  logic        [           1:0] cost_carry_q;
+  logic        [   LenSumW-1:0] spent_part_q;
+  logic        [    DistSumW:0] gain_picked;
+  logic        [GainPieces-1:0] gain_borrow_in;
+
+  assign gain_borrow_in[0] = 1'b0;
+
+  for (genvar i = 0; i < GainPieces - 1; i++) begin : g_gain_picks
+    assign gain_picked[GainPieceW*i+:GainPieceW] = gain_borrow_in[i] ? gain_piece_less_q[i] : gain_piece_q[i];
+    assign gain_borrow_in[i+1] = gain_borrow_in[i] ? gain_borrow_less_q[i] : gain_borrow_q[i];
+  end
+
+  assign gain_picked[DistSumW:GainPieceW*(GainPieces-1)] = gain_borrow_in[GainPieces-1] ?
+      gain_top_piece_less_q : gain_top_piece_q;
+
 
   // The bound less the exact header bits of the group, carried beside the
   // cost to the group register
@@ -467,20 +520,18 @@ module fj_rate_hull
   logic signed [RefundW-1:0] refund_q[RefundDepth];
 
   // Seven times the length is eight times it plus its inverse plus one
-  assign spent_inverse = ~spent_q[CostPartW-1:0];
-  assign cost_low = (CostPartW + 2)'({spent_q[CostPartW-4:0], 3'b000}) +
+  assign spent_inverse = ~spent_low_q[CostPartW-1:0];
+  assign cost_low = (CostPartW + 2)'({spent_low_q[CostPartW-4:0], 3'b000}) +
       (CostPartW + 2)'(spent_inverse) + (CostPartW + 2)'(header_q) + 1'b1;
 
   always_ff @(posedge clk) begin
-    gain_high_q <= $signed(
-        {gain_de_high_q[HalfDistW-1], gain_de_high_q}
-    ) - $signed(
-        {gain_da_high_q[HalfDistW-1], gain_da_high_q}
-    ) - (HalfDistW + 1)'(gain_low_q[HalfDistW]);
-    gain_low_part_q <= gain_low_q[HalfDistW-1:0];
+    gain_high_q <= $signed(gain_picked[DistSumW:HalfDistW]);
+    gain_low_part_q <= gain_picked[HalfDistW-1:0];
     cost_low_q <= cost_low[CostPartW-1:0];
     cost_carry_q <= cost_low[CostPartW+1:CostPartW];
-    spent_part_q <= spent_q;
+    spent_part_q <= {
+      spent_end_high_q - spent_start_high_q - SpentHighW'(spent_borrow_q), spent_low_q
+    };
     refund_q[0] <= $signed({1'b0, header_q}) - $signed({1'b0, exact_q});
     for (int unsigned k = 1; k < RefundDepth; k++) refund_q[k] <= refund_q[k-1];
   end

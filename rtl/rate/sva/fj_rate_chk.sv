@@ -72,11 +72,11 @@ module fj_rate_chk
   assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> r_ready)
   else $error("%m: r_ready low outside reset");
 
-  // Outputs stay low in reset
+  // Outputs stay low in reset once its first edge has passed. The valids
+  // come from flops, so they may still be high in the first cycle.
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n && $past(
-      !rst_n
-  ) |-> !coded_ready && !decided_valid && !feedback_valid && !poison_valid)
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !coded_ready && !decided_valid &&
+      !feedback_valid && !poison_valid)
   else $error("%m: a valid or ready output is high in reset");
 
   // A status other than OK has no block keeps, and a decision goes ahead of them
