@@ -5,8 +5,8 @@
 // The first stage forms each piece's product with each half in carry-save
 // form, so no carry chain follows the wide fan-out of the length bits, and
 // the second stage adds the two vectors. The two after take the difference
-// of the sides. We then fold the results into 16-bit columns and resolve the
-// sign over four stages.
+// of the sides. We then fold the results into 16-bit columns over two stages
+// and resolve the sign over four more.
 module fj_rate_cross
   import fj_rate_pkg::*;
 (
@@ -142,12 +142,19 @@ module fj_rate_cross
     end
   end
 
-  // Stage 5: 16-bit columns
-  logic signed [ColumnW-1:0] column_q[Columns];
+  // Stage 5: 16-bit columns, each the sum of the part inside it and the two
+  // parts carried from the column below
+  localparam int unsigned ColumnLowW = 15;
+
+  logic        [        ColumnLowW-1:0] column_low_q  [Columns];
+  logic        [                   1:0] column_carry_q[Columns];
+  logic        [ColumnW-ColumnLowW-1:0] column_high_q [Columns];
+  logic signed [           ColumnW-1:0] column_q      [Columns];
 
   for (genvar m = 0; m < Columns; m++) begin : g_columns
     logic signed [ColumnW-1:0] own_part;
-    logic signed [ColumnW-1:0] carried_part;
+    logic signed [ColumnW-1:0] low_part;
+    logic signed [ColumnW-1:0] high_part;
 
     if (m < CrossPieces) begin : g_inside
       assign own_part = ColumnW'(own_q[m]);
@@ -156,15 +163,36 @@ module fj_rate_cross
     end
 
     if (m > 0) begin : g_carried
-      assign carried_part = ColumnW'(low_carried_q[m-1]) + ColumnW'(high_carried_q[m-1]);
+      assign low_part  = ColumnW'(low_carried_q[m-1]);
+      assign high_part = ColumnW'(high_carried_q[m-1]);
     end else begin : g_no_carried
-      assign carried_part = '0;
+      assign low_part  = '0;
+      assign high_part = '0;
     end
 
-    always_ff @(posedge clk) column_q[m] <= own_part + carried_part;
+    // The three terms are summed as 15 low bits with their carries, and the
+    // high bits without them, so that no carry chain passes 16 bits
+    logic [ColumnLowW+1:0] low_sum;
+
+    assign low_sum = (ColumnLowW + 2)'(own_part[ColumnLowW-1:0]) +
+        (ColumnLowW + 2)'(low_part[ColumnLowW-1:0]) + (ColumnLowW + 2)'(high_part[ColumnLowW-1:0]);
+
+    always_ff @(posedge clk) begin
+      column_low_q[m] <= low_sum[ColumnLowW-1:0];
+      column_carry_q[m] <= low_sum[ColumnLowW+1:ColumnLowW];
+      column_high_q[m]  <= own_part[ColumnW-1:ColumnLowW] + low_part[ColumnW-1:ColumnLowW] +
+          high_part[ColumnW-1:ColumnLowW];
+    end
+
+    // Stage 6: the low carries into the high bits
+    always_ff @(posedge clk) begin
+      column_q[m] <= {
+        column_high_q[m] + (ColumnW - ColumnLowW)'(column_carry_q[m]), column_low_q[m]
+      };
+    end
   end
 
-  // Stages 6 and 7: pairs of columns, 32 bits apart. The lower column's
+  // Stages 7 and 8: pairs of columns, 32 bits apart. The lower column's
   // low 16 bits pass, and the rest of the pair is the lower column's upper
   // bits plus the upper column, summed as 15 low bits with their carry and
   // the high bits a stage later.
@@ -214,7 +242,7 @@ module fj_rate_cross
     pair_high_q <= high_column_q;
   end
 
-  // Stage 8: the carry of the low pair into the middle one. The low 32 bits
+  // Stage 9: the carry of the low pair into the middle one. The low 32 bits
   // of each pair are not negative, so they cannot change the sign and only
   // the part above them is carried on.
   logic signed [33:0] middle_q;
@@ -227,7 +255,7 @@ module fj_rate_cross
     top_q         <= pair_high_q;
   end
 
-  // Stage 9: the sign of everything above the low 64 bits
+  // Stage 10: the sign of everything above the low 64 bits
   logic signed [ColumnW+1:0] upper;
 
   assign upper = (ColumnW + 2)'(top_q) + (ColumnW + 2)'(middle_high_q) + (ColumnW + 2)'(middle_q >>> 32);

@@ -159,6 +159,10 @@ module fj_rate_geometry
   logic            [      TreeW-1:0] tree_q;
   logic            [   SubbandW-1:0] subband_q;
   logic                              first_band_q;
+  logic            [       GeoW-1:0] region_x0;
+  logic            [       GeoW-1:0] region_y0;
+  logic            [       GeoW-1:0] region_x1;
+  logic            [       GeoW-1:0] region_y1;
   logic                              band_filled;
   logic                              band_first;
   logic                              first_of_precinct;
@@ -460,10 +464,6 @@ module fj_rate_geometry
   // Block grid of the band in the precinct (Annex B.7)
   assign first_of_precinct = first_band_q && bx_q == '0 && by_q == '0;
 
-  logic [ GeoW-1:0] region_x0;
-  logic [ GeoW-1:0] region_y0;
-  logic [ GeoW-1:0] region_x1;
-  logic [ GeoW-1:0] region_y1;
   logic [TreeW-1:0] column_levels;
   logic [TreeW-1:0] row_levels;
 

@@ -39,7 +39,7 @@ module fj_rate_hull
     output logic       [LenSumW-1:0] info_length
 );
 
-  localparam int unsigned TestDepth = 11;
+  localparam int unsigned TestDepth = 12;
   localparam int unsigned SameDepth = TestDepth - 1;
   localparam int unsigned HalfDistW = DistSumW / 2;
   localparam int unsigned ThirdDistW = 21;
