@@ -81,20 +81,10 @@ module fj_sched_dispatch
   logic         [     NumSlots-1:0][      PlaneW-1:0] job_top_q;
 
   // Grants
-  logic                                               grant_valid_q;
-  slot_grant_t                                        grant_q;
-  logic         [  NumChannels-1:0]                   grant_hold_q;
-  logic         [  NumChannels-1:0]                   grantable;
-  logic         [  NumChannels-1:0]                   grant_request;
   logic                                               grant_pick;
-  // Only the index of the grant is used
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic         [  NumChannels-1:0]                   grant_onehot;
-  /* verilator lint_on UNUSEDSIGNAL */
   channel_t                                           grant_channel;
   logic         [   SlotIndexW-1:0]                   grant_slot;
-  logic                                               common_free;
-  logic         [   SlotIndexW-1:0]                   common_slot;
+  logic         [     NumSlots-1:0]                   slot_free;
 
   // Block intake
   logic                                               intake_q;
@@ -112,15 +102,14 @@ module fj_sched_dispatch
   logic         [    JobEntryW-1:0]                   table_write_data;
 
   // Block tags
-  logic         [ NumBlockTags-1:0]                   tag_valid_q;
-  channel_t     [ NumBlockTags-1:0]                   tag_channel_q;
-  context_t     [ NumBlockTags-1:0]                   tag_context_q;
-  logic         [ NumBlockTags-1:0][  TileIndexW-1:0] tag_tile_q;
-  logic         [ NumBlockTags-1:0][        JobW-1:0] tag_left_q;
-  logic         [ NumBlockTags-1:0]                   tag_error_q;
-  logic         [ NumBlockTags-1:0]                   tag_busy;
-  logic                                               tag_free_q;
-  logic         [    BlockTagW-1:0]                   tag_next_q;
+  logic         [ NumBlockTags-1:0]                   tag_valid;
+  channel_t     [ NumBlockTags-1:0]                   tag_channel;
+  // The jobs left of each tag are read by the checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [ NumBlockTags-1:0][        JobW-1:0] tag_left;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                               tag_free;
+  logic         [    BlockTagW-1:0]                   tag_next;
 
   // Last fetch reports
   logic         [    NumCoders-1:0]                   fetch_pending_q;
@@ -146,14 +135,10 @@ module fj_sched_dispatch
   logic         [       CoderW-1:0]                   done1_coder_q;
   logic         [    BlockTagW-1:0]                   done1_tag_q;
   logic                                               done1_error_q;
-  logic         [         JobW-1:0]                   done_left;
-  channel_t                                           done_channel;
-  context_t                                           done_context;
-  logic         [   TileIndexW-1:0]                   done_tile;
-  logic                                               done_tag_error;
+  // The closing done report is read by the checker only
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                                               done_closes;
-  logic                                               close_valid_q;
-  block_done_t                                        close_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic         [     NumSlots-1:0]                   intake_onehot;
 
   // Dispatch pipeline: candidate (1), charge (2), finish time (3), order (4)
@@ -233,78 +218,33 @@ module fj_sched_dispatch
   // -------------------------------------------------------------------------
   // Slot grants
 
-  always_comb begin
-    common_free = 1'b0;
-    common_slot = SlotIndexW'(NumReservedSlots);
-    for (int s = NumSlots - 1; s >= NumReservedSlots; s--) begin
-      if (state_q[s] == SLOT_FREE) begin
-        common_free = 1'b1;
-        common_slot = SlotIndexW'(s);
-      end
-    end
+  for (genvar s = 0; s < NumSlots; s++) begin : g_slot_free
+    assign slot_free[s] = state_q[s] == SLOT_FREE;
   end
 
-  for (genvar c = 0; c < NumChannels; c++) begin : g_grantable
-    assign grantable[c] = state_q[2*c] == SLOT_FREE || state_q[2*c+1] == SLOT_FREE ||
-        (common_free && common_count_q[c] < CommonCountW'(common_cap[c]));
-  end
-
-  // A requester sees its grant taken one cycle late, so its request is not
-  // looked at in the cycle after its handshake
-  assign grant_request = slot_request & grantable & ~grant_hold_q & {NumChannels{!grant_valid_q}};
-
-  fj_rr_arb #(
-      .N(NumChannels)
-  ) u_grant_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (grant_request),
-      .hold       (1'b0),
-      .ready      (1'b1),
-      .grant_valid(grant_pick),
-      .grant      (grant_onehot),
-      .grant_index(grant_channel)
+  fj_sched_grant u_grant (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .slot_free   (slot_free),
+      .common_count(common_count_q),
+      .common_cap  (common_cap),
+      .slot_request(slot_request),
+      .grant_valid (grant_valid),
+      .grant_ready (grant_ready),
+      .grant_data  (grant_data),
+      .pick        (grant_pick),
+      .pick_channel(grant_channel),
+      .pick_slot   (grant_slot)
   );
-
-  always_comb begin
-    if (state_q[{grant_channel, 1'b0}] == SLOT_FREE) grant_slot = {1'b0, grant_channel, 1'b0};
-    else if (state_q[{grant_channel, 1'b1}] == SLOT_FREE) grant_slot = {1'b0, grant_channel, 1'b1};
-    else grant_slot = common_slot;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      grant_valid_q <= 1'b0;
-      grant_hold_q  <= '0;
-    end else begin
-      grant_hold_q <= '0;
-      if (grant_pick) begin
-        grant_valid_q <= 1'b1;
-      end else if (grant_ready) begin
-        grant_valid_q <= 1'b0;
-        if (grant_valid_q) grant_hold_q <= NumChannels'(1) << grant_q.channel;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (grant_pick) begin
-      grant_q.channel <= grant_channel;
-      grant_q.slot    <= grant_slot;
-    end
-  end
-
-  assign grant_valid = grant_valid_q && rst_n;
-  assign grant_data = grant_q;
 
   // -------------------------------------------------------------------------
   // Block intake: jobs 1 and up go to the job table, one per cycle, and the
   // slot becomes ready once they are written. A block is taken only while a
   // tag is free, and takes that tag as it becomes ready.
 
-  assign intake_count = (block_data.job_count == '0) ? JobW'(1) : block_data.job_count;
-  assign block_accept = rst_n && !intake_q && tag_free_q;
-  assign intake_write = intake_q && intake_index_q < intake_data_q.job_count;
+  assign intake_count  = (block_data.job_count == '0) ? JobW'(1) : block_data.job_count;
+  assign block_accept  = rst_n && !intake_q && tag_free;
+  assign intake_write  = intake_q && intake_index_q < intake_data_q.job_count;
   assign intake_finish = intake_q && !intake_write;
 
   always_ff @(posedge clk) begin
@@ -348,27 +288,28 @@ module fj_sched_dispatch
   );
 
   // -------------------------------------------------------------------------
-  // Block tags. The lowest free tag is found a cycle ahead, from the tags in
-  // use and the one being taken, because intakes are at least two cycles
-  // apart.
+  // Block tags
 
-  assign tag_busy = tag_valid_q | (intake_finish ? NumBlockTags'(1) << tag_next_q : '0);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      tag_free_q <= 1'b0;
-      tag_next_q <= '0;
-    end else begin
-      tag_free_q <= 1'b0;
-      tag_next_q <= '0;
-      for (int t = NumBlockTags - 1; t >= 0; t--) begin
-        if (!tag_busy[t]) begin
-          tag_free_q <= 1'b1;
-          tag_next_q <= BlockTagW'(t);
-        end
-      end
-    end
-  end
+  fj_sched_tags u_tags (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .take        (intake_finish),
+      .take_channel(intake_data_q.channel),
+      .take_context(intake_data_q.context_id),
+      .take_tile   (intake_data_q.tile_index),
+      .take_jobs   (intake_data_q.job_count),
+      .free        (tag_free),
+      .next        (tag_next),
+      .done_valid  (done1_q),
+      .done_tag    (done1_tag_q),
+      .done_error  (done1_error_q),
+      .done_closes (done_closes),
+      .close_valid (close_valid),
+      .close_block (close_block),
+      .in_use      (tag_valid),
+      .owner       (tag_channel),
+      .jobs_left   (tag_left)
+  );
 
   // -------------------------------------------------------------------------
   // Last fetch reports: each coder's report waits in its own register, one is
@@ -465,75 +406,6 @@ module fj_sched_dispatch
     end
   end
 
-  // Tag arrays are read through loops over their entries, because the tag
-  // index can name more entries than there are tags
-  always_comb begin
-    done_left    = '0;
-    done_channel = '0;
-    done_context = '0;
-    done_tile    = '0;
-    done_tag_error = 1'b0;
-    for (int t = 0; t < NumBlockTags; t++) begin
-      if (done1_tag_q == BlockTagW'(t)) begin
-        done_left    = tag_left_q[t];
-        done_channel = tag_channel_q[t];
-        done_context = tag_context_q[t];
-        done_tile    = tag_tile_q[t];
-        done_tag_error = tag_error_q[t];
-      end
-    end
-  end
-
-  assign done_closes = done1_q && done_left == JobW'(1);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) close_valid_q <= 1'b0;
-    else close_valid_q <= done_closes;
-  end
-
-  always_ff @(posedge clk) begin
-    if (done_closes) begin
-      close_q.channel    <= done_channel;
-      close_q.context_id <= done_context;
-      close_q.tile_index <= done_tile;
-      close_q.error      <= done1_error_q || done_tag_error;
-    end
-  end
-
-  assign close_valid = close_valid_q;
-  assign close_block = close_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      tag_valid_q <= '0;
-      tag_left_q  <= '0;
-      tag_error_q <= '0;
-    end else begin
-      for (int t = 0; t < NumBlockTags; t++) begin
-        if (done1_q && done1_tag_q == BlockTagW'(t)) begin
-          tag_left_q[t] <= done_left - 1'b1;
-          if (done1_error_q) tag_error_q[t] <= 1'b1;
-          if (done_closes) tag_valid_q[t] <= 1'b0;
-        end
-        if (intake_finish && tag_next_q == BlockTagW'(t)) begin
-          tag_valid_q[t] <= 1'b1;
-          tag_left_q[t]  <= intake_data_q.job_count;
-          tag_error_q[t] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int t = 0; t < NumBlockTags; t++) begin
-      if (intake_finish && tag_next_q == BlockTagW'(t)) begin
-        tag_channel_q[t] <= intake_data_q.channel;
-        tag_context_q[t] <= intake_data_q.context_id;
-        tag_tile_q[t]    <= intake_data_q.tile_index;
-      end
-    end
-  end
-
   // -------------------------------------------------------------------------
   // Slot state, ownership and age
 
@@ -593,7 +465,7 @@ module fj_sched_dispatch
     for (int s = 0; s < NumSlots; s++) begin
       if (intake_finish && intake_data_q.slot == SlotIndexW'(s)) begin
         header_q[s] <= intake_data_q;
-        slot_tag_q[s] <= tag_next_q;
+        slot_tag_q[s] <= tag_next;
         job_last_q[s] <= intake_data_q.job_count - 1'b1;
         job_index_q[s] <= '0;
         job_work_q[s] <= intake_data_q.job_work[0];
@@ -657,7 +529,7 @@ module fj_sched_dispatch
       for (int c = 0; c < NumChannels; c++) begin
         busy_q[c] <= 1'b0;
         for (int t = 0; t < NumBlockTags; t++) begin
-          if (tag_valid_q[t] && tag_channel_q[t] == channel_t'(c)) busy_q[c] <= 1'b1;
+          if (tag_valid[t] && tag_channel[t] == channel_t'(c)) busy_q[c] <= 1'b1;
         end
       end
     end

@@ -27,8 +27,8 @@ ownership: !sed -f fj_sched_small.sed -f fj_sched_narrow.sed fj_pkg.sv > fj_pkg_
 ownership: !sed -f fj_sched_small.sed -f fj_sched_narrow.sed fj_sched_pkg.sv > fj_sched_pkg_small.sv
 lag: !sed -f fj_sched_small.sed -f fj_sched_lag.sed fj_pkg.sv > fj_pkg_small.sv
 lag: !sed -f fj_sched_small.sed -f fj_sched_lag.sed fj_sched_pkg.sv > fj_sched_pkg_small.sv
-ownership: read_slang --top fj_sched_dispatch_formal -G ProveLag=0 fj_pkg_small.sv fj_ram_macro_pkg.sv fj_sched_pkg_small.sv fj_rr_arb.sv fj_ram_1r1w_macro.sv fj_ram_1r1w.sv fj_sched_dispatch.sv fj_sched_dispatch_formal.sv
-lag: read_slang --top fj_sched_dispatch_formal -G ProveOwnership=0 fj_pkg_small.sv fj_ram_macro_pkg.sv fj_sched_pkg_small.sv fj_rr_arb.sv fj_ram_1r1w_macro.sv fj_ram_1r1w.sv fj_sched_dispatch.sv fj_sched_dispatch_formal.sv
+ownership: read_slang --top fj_sched_dispatch_formal -G ProveLag=0 fj_pkg_small.sv fj_ram_macro_pkg.sv fj_sched_pkg_small.sv fj_rr_arb.sv fj_ram_1r1w_macro.sv fj_ram_1r1w.sv fj_sched_grant.sv fj_sched_tags.sv fj_sched_dispatch.sv fj_sched_dispatch_formal.sv
+lag: read_slang --top fj_sched_dispatch_formal -G ProveOwnership=0 fj_pkg_small.sv fj_ram_macro_pkg.sv fj_sched_pkg_small.sv fj_rr_arb.sv fj_ram_1r1w_macro.sv fj_ram_1r1w.sv fj_sched_grant.sv fj_sched_tags.sv fj_sched_dispatch.sv fj_sched_dispatch_formal.sv
 prep -top fj_sched_dispatch_formal
 flatten
 # Any order of virtual times and any eligibility is allowed here, which
@@ -51,5 +51,7 @@ fj_sched_lag.sed
 ../../common/fj_rr_arb.sv
 ../../common/fj_ram_1r1w_macro.sv
 ../../common/fj_ram_1r1w.sv
+../fj_sched_grant.sv
+../fj_sched_tags.sv
 ../fj_sched_dispatch.sv
 fj_sched_dispatch_formal.sv

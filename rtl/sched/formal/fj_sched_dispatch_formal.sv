@@ -372,8 +372,8 @@ module fj_sched_dispatch_formal
   logic grant_pending;
   logic [SlotW-1:0] grant_pending_slot;
 
-  assign grant_pending      = u_dut.grant_valid_q;
-  assign grant_pending_slot = u_dut.grant_q.slot;
+  assign grant_pending      = u_dut.u_grant.valid_q;
+  assign grant_pending_slot = u_dut.u_grant.grant_q.slot;
 
   // A report waits in the coder's register, or is being applied
   logic [NumCoders-1:0][CoderJobs-1:0] report_waits;
@@ -469,17 +469,18 @@ module fj_sched_dispatch_formal
     always_comb begin
       if (checking) begin
         `FJ_OWN(tag_in_use,
-                u_dut.tag_valid_q[t] == (tag_live_q[t] || first_waits ||
-                                         (counting && u_dut.tag_left_q[t] == JobW'(1))));
+                u_dut.u_tags.valid_q[t] == (tag_live_q[t] || first_waits ||
+                                         (counting && u_dut.u_tags.left_q[t] == JobW'(1))));
         `FJ_OWN(tag_not_both, !(tag_live_q[t] && first_waits));
         if (tag_live_q[t]) begin
           `FJ_OWN(tag_left,
-                  u_dut.tag_left_q[t] == tag_left_q[t] + JobW'(counting) && tag_left_q[t] != '0);
+                  u_dut.u_tags.left_q[t] == tag_left_q[t] + JobW'(counting) && tag_left_q[t] != '0);
           `FJ_OWN(tag_block,
-                  u_dut.tag_channel_q[t] == tag_channel_q[t] &&
-                  u_dut.tag_context_q[t] == tag_context_q[t] && u_dut.tag_tile_q[t] == tag_tile_q[t]);
+                  u_dut.u_tags.channel_q[t] == tag_channel_q[t] &&
+                  u_dut.u_tags.context_q[t] == tag_context_q[t] && u_dut.u_tags.tile_q[t] == tag_tile_q[t]);
         end
-        if (counting) `FJ_OWN(tag_counting, u_dut.tag_valid_q[t] && u_dut.tag_left_q[t] != '0);
+        if (counting)
+          `FJ_OWN(tag_counting, u_dut.u_tags.valid_q[t] && u_dut.u_tags.left_q[t] != '0);
       end
     end
   end
@@ -492,10 +493,10 @@ module fj_sched_dispatch_formal
         if (waiting_first[s]) begin
           `FJ_OWN(first_tag,
                   32'(u_dut.slot_tag_q[s]) < NumBlockTags &&
-                  u_dut.tag_left_q[u_dut.slot_tag_q[s]] == (jobs_left_q[s] ? JobW'(2) : JobW'(1)) &&
-                  u_dut.tag_channel_q[u_dut.slot_tag_q[s]] == owner_q[s] &&
-                  u_dut.tag_context_q[u_dut.slot_tag_q[s]] == slot_context_q[s] &&
-                  u_dut.tag_tile_q[u_dut.slot_tag_q[s]] == slot_tile_q[s] &&
+                  u_dut.u_tags.left_q[u_dut.slot_tag_q[s]] == (jobs_left_q[s] ? JobW'(2) : JobW'(1)) &&
+                  u_dut.u_tags.channel_q[u_dut.slot_tag_q[s]] == owner_q[s] &&
+                  u_dut.u_tags.context_q[u_dut.slot_tag_q[s]] == slot_context_q[s] &&
+                  u_dut.u_tags.tile_q[u_dut.slot_tag_q[s]] == slot_tile_q[s] &&
                   !(u_dut.done1_q && u_dut.done1_tag_q == u_dut.slot_tag_q[s]));
           for (int j = 0; j < NumSlots; j++) begin
             if (j != s && unit_in[j])
@@ -511,9 +512,10 @@ module fj_sched_dispatch_formal
 
   // The tag the next block will take is free
   always_comb begin
-    if (checking && u_dut.tag_free_q) begin
-      `FJ_OWN(next_tag_free,
-              32'(u_dut.tag_next_q) < NumBlockTags && !u_dut.tag_valid_q[u_dut.tag_next_q]);
+    if (checking && u_dut.u_tags.free_q) begin
+      `FJ_OWN(
+          next_tag_free,
+          32'(u_dut.u_tags.next_q) < NumBlockTags && !u_dut.u_tags.valid_q[u_dut.u_tags.next_q]);
     end
   end
 
@@ -667,13 +669,13 @@ module fj_sched_dispatch_formal
                 u_dut.intake_index_q >= JobW'(1) &&
                 u_dut.intake_index_q <= u_dut.intake_data_q.job_count &&
                 jobs_left_q[u_dut.intake_data_q.slot] ==
-                (u_dut.intake_data_q.job_count == JobW'(2)) && u_dut.tag_free_q);
+                (u_dut.intake_data_q.job_count == JobW'(2)) && u_dut.u_tags.free_q);
       end
       // a grant waiting is for a slot of its channel
       if (grant_pending) begin
         `FJ_OWN(grant_owner,
                 grant_pending_slot < SlotW'(NumSlots) &&
-                u_dut.owner_q[grant_pending_slot] == u_dut.grant_q.channel);
+                u_dut.owner_q[grant_pending_slot] == u_dut.u_grant.grant_q.channel);
       end
       // a coder's job before its last fetch is a coding slot of its owner;
       // its report waits in the coder's register or is being applied
