@@ -79,6 +79,8 @@ module fj_sched_admit
   logic         [NumChannels-1:0][   CoefFifoPtrW:0] coef_count_q;
 
   // Evaluation
+  addr_t        [NumChannels-1:0]                    coef_size_q;
+  addr_t        [NumChannels-1:0]                    coded_size_q;
   addr_t        [NumChannels-1:0]                    coef_start_q;
   logic         [NumChannels-1:0][        WideW-1:0] coef_gap_q;
   logic         [NumChannels-1:0][        WideW-1:0] coef_free_q;
@@ -133,6 +135,16 @@ module fj_sched_admit
     end
   end
 
+  // Ring sizes, copied next to the room sums. A walker writes its ring
+  // settings only while it reads a frame context, many cycles before it
+  // offers a tile, so the copy a cycle late never meets an offer.
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NumChannels; c++) begin
+      coef_size_q[c]  <= ring[c].coef_size;
+      coded_size_q[c] <= ring[c].coded_size;
+    end
+  end
+
   // Placement and room, three steps. An empty ring is rewound to its base, so
   // a tile never waits on a ring that holds nothing.
   for (genvar c = 0; c < NumChannels; c++) begin : g_eval
@@ -152,11 +164,11 @@ module fj_sched_admit
       if (state_q == A_EVAL0) begin
         offered_q[c]     <= offer_valid[c];
         coef_start_q[c]  <= coef_start;
-        coef_gap_q[c]    <= WideW'(ring[c].coef_size) - WideW'(coef_start);
-        coef_free_q[c]   <= WideW'(ring[c].coef_size) - WideW'(coef_used_q[c]);
+        coef_gap_q[c]    <= WideW'(coef_size_q[c]) - WideW'(coef_start);
+        coef_free_q[c]   <= WideW'(coef_size_q[c]) - WideW'(coef_used_q[c]);
         coded_start_q[c] <= coded_start;
-        coded_gap_q[c]   <= WideW'(ring[c].coded_size) - WideW'(coded_start);
-        coded_free_q[c]  <= WideW'(ring[c].coded_size) - WideW'(coded_used_q[c]);
+        coded_gap_q[c]   <= WideW'(coded_size_q[c]) - WideW'(coded_start);
+        coded_free_q[c]  <= WideW'(coded_size_q[c]) - WideW'(coded_used_q[c]);
       end
       if (state_q == A_EVAL1) begin
         coef_place_q[c] <= coef_skip ? '0 : coef_start_q[c];

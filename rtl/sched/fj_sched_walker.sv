@@ -161,6 +161,8 @@ module fj_sched_walker
   logic          [                     31:0]               cost_high_q;
   logic          [                     31:0]               cost_low_q;
   vtime_t                                                  cost_q;
+  addr_t                                                   coef_need_q;
+  addr_t                                                   coded_need_q;
   logic          [               RecipW-1:0]               recip;
 
   assign read_fire = ctx_req_valid && ctx_req_ready;
@@ -489,6 +491,15 @@ module fj_sched_walker
     if (state_q == W_SUM) cost_q <= cost_high_q + (cost_low_q >> AdmitCostShift);
   end
 
+  // Ring needs of the tile, registered because admission adds them to its
+  // ring room in the cycle it reads them
+  always_ff @(posedge clk) begin
+    if (state_q == W_AREA) begin
+      coef_need_q  <= AxiAddrW'(coef_bytes(FrameBlockW'(tile_blocks_q), block_32));
+      coded_need_q <= AxiAddrW'(coded_bytes(FrameBlockW'(tile_blocks_q), block_32));
+    end
+  end
+
   // Outputs
   assign fail_valid = state_q == W_FAIL;
   assign fail_context = context_q;
@@ -518,8 +529,8 @@ module fj_sched_walker
     offer.plane_addr       = plane_q;
     offer.plane_stride     = stride_q;
     offer.blocks           = tile_blocks_q;
-    offer.coef_need        = AxiAddrW'(coef_bytes(FrameBlockW'(tile_blocks_q), block_32));
-    offer.coded_need       = AxiAddrW'(coded_bytes(FrameBlockW'(tile_blocks_q), block_32));
+    offer.coef_need        = coef_need_q;
+    offer.coded_need       = coded_need_q;
     offer.frame_coded_need = AxiAddrW'(coded_frame_q);
     offer.cost             = cost_q;
   end
