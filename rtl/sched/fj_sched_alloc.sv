@@ -58,6 +58,7 @@ module fj_sched_alloc
   logic  [EntryIndexW-1:0]                  close_entry;
 
   // Request pipeline
+  logic                                     req_ready_q;
   logic                                     stage1_q;
   logic  [EntryIndexW-1:0]                  entry1_q;
   addr_t                                    size1_q;
@@ -72,8 +73,13 @@ module fj_sched_alloc
     close_block.channel, tile_entry(close_block.context_id, close_block.tile_index)
   };
 
-  // Nothing is taken during reset
-  assign req_ready = rst_n;
+  // Requests are taken from the second cycle after reset on
+  always_ff @(posedge clk) begin
+    if (!rst_n) req_ready_q <= 1'b0;
+    else req_ready_q <= 1'b1;
+  end
+
+  assign req_ready = req_ready_q;
 
   // Entries
   always_ff @(posedge clk) begin

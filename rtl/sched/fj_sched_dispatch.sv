@@ -88,6 +88,8 @@ module fj_sched_dispatch
 
   // Block intake
   logic                                               intake_q;
+  logic                                               intake_next;
+  logic                                               accept_q;
   block_ready_t                                       intake_data_q;
   logic         [         JobW-1:0]                   intake_index_q;
   logic         [         JobW-1:0]                   intake_count;
@@ -108,7 +110,11 @@ module fj_sched_dispatch
   /* verilator lint_off UNUSEDSIGNAL */
   logic         [ NumBlockTags-1:0][        JobW-1:0] tag_left;
   /* verilator lint_on UNUSEDSIGNAL */
+  // The registered tag search is read by the checker only
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                                               tag_free;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                               tag_free_next;
   logic         [    BlockTagW-1:0]                   tag_next;
 
   // Last fetch reports
@@ -131,6 +137,7 @@ module fj_sched_dispatch
   logic         [   SlotIndexW-1:0]                   next2_slot_q;
 
   // Completions
+  logic                                               done_ready_q;
   logic                                               done1_q;
   logic         [       CoderW-1:0]                   done1_coder_q;
   logic         [    BlockTagW-1:0]                   done1_tag_q;
@@ -243,19 +250,28 @@ module fj_sched_dispatch
   // tag is free, and takes that tag as it becomes ready.
 
   assign intake_count  = (block_data.job_count == '0) ? JobW'(1) : block_data.job_count;
-  assign block_accept  = rst_n && !intake_q && tag_free;
   assign intake_write  = intake_q && intake_index_q < intake_data_q.job_count;
   assign intake_finish = intake_q && !intake_write;
 
+  always_comb begin
+    intake_next = intake_q;
+    if (block_valid && block_accept) intake_next = 1'b1;
+    else if (intake_finish) intake_next = 1'b0;
+  end
+
+  // The accept is a register of its own, so no path runs from reset or from
+  // the tag search to the read-back side
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       intake_q <= 1'b0;
-    end else if (block_valid && block_accept) begin
-      intake_q <= 1'b1;
-    end else if (intake_finish) begin
-      intake_q <= 1'b0;
+      accept_q <= 1'b0;
+    end else begin
+      intake_q <= intake_next;
+      accept_q <= !intake_next && tag_free_next;
     end
   end
+
+  assign block_accept = accept_q;
 
   always_ff @(posedge clk) begin
     if (block_valid && block_accept) begin
@@ -299,6 +315,7 @@ module fj_sched_dispatch
       .take_tile   (intake_data_q.tile_index),
       .take_jobs   (intake_data_q.job_count),
       .free        (tag_free),
+      .free_next   (tag_free_next),
       .next        (tag_next),
       .done_valid  (done1_q),
       .done_tag    (done1_tag_q),
@@ -391,12 +408,17 @@ module fj_sched_dispatch
   // Completions: the coder has room again, and the tag counts the job down.
   // The block closes with the last of its done reports.
 
-  assign done_ready = rst_n;
-
   always_ff @(posedge clk) begin
-    if (!rst_n) done1_q <= 1'b0;
-    else done1_q <= done_valid && done_ready;
+    if (!rst_n) begin
+      done_ready_q <= 1'b0;
+      done1_q      <= 1'b0;
+    end else begin
+      done_ready_q <= 1'b1;
+      done1_q      <= done_valid && done_ready;
+    end
   end
+
+  assign done_ready = done_ready_q;
 
   always_ff @(posedge clk) begin
     if (done_valid && done_ready) begin

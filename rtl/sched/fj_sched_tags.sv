@@ -17,6 +17,7 @@ module fj_sched_tags
     input  logic     [TileIndexW-1:0] take_tile,
     input  logic     [      JobW-1:0] take_jobs,
     output logic                      free,
+    output logic                      free_next,
     output logic     [ BlockTagW-1:0] next,
 
     // Done report of a job
@@ -42,6 +43,8 @@ module fj_sched_tags
   logic        [NumBlockTags-1:0][      JobW-1:0] left_q;
   logic        [NumBlockTags-1:0]                 error_q;
   logic        [NumBlockTags-1:0]                 busy;
+  logic                                           found;
+  logic        [   BlockTagW-1:0]                 lowest;
   logic                                           free_q;
   logic        [   BlockTagW-1:0]                 next_q;
 
@@ -56,24 +59,30 @@ module fj_sched_tags
   // Lowest free tag
   assign busy = valid_q | (take ? NumBlockTags'(1) << next_q : '0);
 
+  always_comb begin
+    found  = 1'b0;
+    lowest = '0;
+    for (int t = NumBlockTags - 1; t >= 0; t--) begin
+      if (!busy[t]) begin
+        found  = 1'b1;
+        lowest = BlockTagW'(t);
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       free_q <= 1'b0;
       next_q <= '0;
     end else begin
-      free_q <= 1'b0;
-      next_q <= '0;
-      for (int t = NumBlockTags - 1; t >= 0; t--) begin
-        if (!busy[t]) begin
-          free_q <= 1'b1;
-          next_q <= BlockTagW'(t);
-        end
-      end
+      free_q <= found;
+      next_q <= lowest;
     end
   end
 
-  assign free = free_q;
-  assign next = next_q;
+  assign free      = free_q;
+  assign free_next = found;
+  assign next      = next_q;
 
   // Tag arrays are read through loops over their entries, because the tag
   // index can name more entries than there are tags

@@ -72,6 +72,8 @@ bind fj_sched_dispatch fj_sched_dispatch_chk u_dispatch_chk (
     .intake_data_q  (intake_data_q),
     .block_valid    (block_valid),
     .block_accept   (block_accept),
+    .intake_q       (intake_q),
+    .tag_free       (tag_free),
     .block_data     (block_data),
     .tag_valid_q    (tag_valid),
     .tag_left_q     (tag_left),

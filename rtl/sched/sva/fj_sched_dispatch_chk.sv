@@ -20,6 +20,8 @@ module fj_sched_dispatch_chk
     input block_ready_t                                      intake_data_q,
     input logic                                              block_valid,
     input logic                                              block_accept,
+    input logic                                              intake_q,
+    input logic                                              tag_free,
     input block_ready_t                                      block_data,
     input logic         [NumBlockTags-1:0]                   tag_valid_q,
     input logic         [NumBlockTags-1:0][        JobW-1:0] tag_left_q,
@@ -233,6 +235,15 @@ module fj_sched_dispatch_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       intake_finish |-> 32'(tag_next_q) < NumBlockTags && !tag_valid_q[tag_next_q])
   else $error("%m: block takes tag %0d, which is in use", tag_next_q);
+
+  // The registered accept is high exactly while no block is taken in and a
+  // tag is free
+  a_accept_tag_free :
+  assert property (@(posedge clk) disable iff (!rst_n) block_accept == (!intake_q && tag_free))
+  else
+    $error(
+        "%m: block accept %0d with intake %0d and a free tag %0d", block_accept, intake_q, tag_free
+    );
 
   a_done_tag_live :
   assert property (@(posedge clk) disable iff (!rst_n)
