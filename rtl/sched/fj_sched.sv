@@ -93,7 +93,7 @@ module fj_sched
   logic         [     NumChannels-1:0]                   offer_take;
   logic         [     NumChannels-1:0][     WeightW-1:0] weight;
   logic         [     NumChannels-1:0][        CapW-1:0] common_cap;
-  logic         [     NumChannels-1:0][      RecipW-1:0] recip;
+  logic         [     NumChannels-1:0][      RecipW-1:0] recip_q;
   logic         [      WeightSumW-1:0]                   weight_total;
   logic         [      WeightSumW-1:0]                   weight_sum_q;
   logic         [          RecipW-1:0]                   sum_recip_q;
@@ -247,7 +247,6 @@ module fj_sched
     assign setup_valid[c] = first_started || frame_state_q[{channel_t'(c), 1'b1}] == CTX_STARTED;
     assign setup_context[c] = both_started ? !newest_q[c] : !first_started;
     assign read_grant[c] = session_q && session_owner_q == channel_t'(c);
-    assign recip[c] = weight_recip(weight[c]);
 
     fj_sched_walker u_walker (
         .clk            (clk),
@@ -432,11 +431,21 @@ module fj_sched
     end
   end
 
+  // Each channel's reciprocal is registered too, which keeps the table out of
+  // the charge multiply
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      recip_q <= '0;
+    end else begin
+      for (int c = 0; c < NumChannels; c++) recip_q[c] <= weight_recip(weight[c]);
+    end
+  end
+
   fj_sched_dispatch u_dispatch (
       .clk          (clk),
       .rst_n        (rst_n),
       .common_cap   (common_cap),
-      .recip        (recip),
+      .recip        (recip_q),
       .sum_recip    (sum_recip_q),
       .slot_request (slot_request),
       .grant_valid  (slot_grant.valid),

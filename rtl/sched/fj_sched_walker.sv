@@ -163,7 +163,7 @@ module fj_sched_walker
   vtime_t                                                  cost_q;
   addr_t                                                   coef_need_q;
   addr_t                                                   coded_need_q;
-  logic          [               RecipW-1:0]               recip;
+  logic          [               RecipW-1:0]               recip_q;
 
   assign read_fire = ctx_req_valid && ctx_req_ready;
 
@@ -471,7 +471,11 @@ module fj_sched_walker
   // Admission cost: tile samples over all components times 32768 / weight,
   // shifted down by 12. The 23 x 16 product is split in two partial products.
   assign chroma_width = ((GridW'(tx1_q) + 1'b1) >> 1) - ((GridW'(tx0_q) + 1'b1) >> 1);
-  assign recip = weight_recip(weight_q);
+  // The reciprocal is registered ahead of the cost multiply, because the
+  // weight is read long before the first tile is costed
+  always_ff @(posedge clk) begin
+    recip_q <= weight_recip(weight_q);
+  end
 
   always_ff @(posedge clk) begin
     if (state_q == W_BLOCKS) begin
@@ -485,8 +489,8 @@ module fj_sched_walker
     end
     if (state_q == W_AREA) area_q <= 26'(width_sum_q * height_q);
     if (state_q == W_COST) begin
-      cost_high_q <= 32'(area_q[25:12] * recip);
-      cost_low_q  <= 32'(area_q[11:0] * recip);
+      cost_high_q <= 32'(area_q[25:12] * recip_q);
+      cost_low_q  <= 32'(area_q[11:0] * recip_q);
     end
     if (state_q == W_SUM) cost_q <= cost_high_q + (cost_low_q >> AdmitCostShift);
   end
