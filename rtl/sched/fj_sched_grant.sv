@@ -27,6 +27,8 @@ module fj_sched_grant
   logic                          valid_q;
   slot_grant_t                   grant_q;
   logic        [NumChannels-1:0] hold_q;
+  logic        [NumChannels-1:0] first_free;
+  logic        [NumChannels-1:0] second_free;
   logic        [NumChannels-1:0] grantable;
   logic        [NumChannels-1:0] request;
   // Only the index of the grant is used
@@ -51,7 +53,9 @@ module fj_sched_grant
   end
 
   for (genvar c = 0; c < NumChannels; c++) begin : g_grantable
-    assign grantable[c] = slot_free[2*c] || slot_free[2*c+1] ||
+    assign first_free[c] = slot_free[2*c];
+    assign second_free[c] = slot_free[2*c+1];
+    assign grantable[c]   = first_free[c] || second_free[c] ||
         (common_free && common_count[c] < CommonCountW'(common_cap[c]));
   end
 
@@ -76,8 +80,8 @@ module fj_sched_grant
   assign reserved_second = {1'b0, pick_channel, 1'b1};
 
   always_comb begin
-    if (slot_free[reserved_first]) pick_slot = reserved_first;
-    else if (slot_free[reserved_second]) pick_slot = reserved_second;
+    if (first_free[pick_channel]) pick_slot = reserved_first;
+    else if (second_free[pick_channel]) pick_slot = reserved_second;
     else pick_slot = common_slot;
   end
 
