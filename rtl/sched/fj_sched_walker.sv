@@ -158,7 +158,9 @@ module fj_sched_walker
   logic            [                31:0] cost_high_q;
   logic            [                31:0] cost_low_q;
   vtime_t                                 cost_q;
-  logic            [          RecipW-1:0] recip;
+  addr_t                                  coef_need_q;
+  addr_t                                  coded_need_q;
+  logic            [          RecipW-1:0] recip_q;
 
   assign read_fire = ctx_req_valid && ctx_req_ready;
 
@@ -442,7 +444,11 @@ module fj_sched_walker
   // Admission cost: tile samples over all components times 32768 / weight,
   // shifted down by 12. The 23 x 16 product is split in two partial products.
   assign chroma_width = ((GridW'(tx1_q) + 1'b1) >> 1) - ((GridW'(tx0_q) + 1'b1) >> 1);
-  assign recip = weight_recip(weight_q);
+  // The reciprocal is registered ahead of the cost multiply, because the
+  // weight is read long before the first tile is costed
+  always_ff @(posedge clk) begin
+    recip_q <= weight_recip(weight_q);
+  end
 
   always_ff @(posedge clk) begin
     if (state_q == W_BLOCKS) begin
@@ -456,10 +462,19 @@ module fj_sched_walker
     end
     if (state_q == W_AREA) area_q <= 26'(width_sum_q * height_q);
     if (state_q == W_COST) begin
-      cost_high_q <= 32'(area_q[25:12] * recip);
-      cost_low_q  <= 32'(area_q[11:0] * recip);
+      cost_high_q <= 32'(area_q[25:12] * recip_q);
+      cost_low_q  <= 32'(area_q[11:0] * recip_q);
     end
     if (state_q == W_SUM) cost_q <= cost_high_q + (cost_low_q >> AdmitCostShift);
+  end
+
+  // Ring needs of the tile, registered because admission adds them to its
+  // ring room in the cycle it reads them
+  always_ff @(posedge clk) begin
+    if (state_q == W_AREA) begin
+      coef_need_q  <= AxiAddrW'(coef_bytes(FrameBlockW'(tile_blocks_q), block_32));
+      coded_need_q <= AxiAddrW'(coded_bytes(FrameBlockW'(tile_blocks_q), block_32));
+    end
   end
 
   // Outputs
@@ -491,8 +506,8 @@ module fj_sched_walker
     offer.plane_addr       = coding_q.planes;
     offer.plane_stride     = coding_q.strides;
     offer.blocks           = tile_blocks_q;
-    offer.coef_need        = AxiAddrW'(coef_bytes(FrameBlockW'(tile_blocks_q), block_32));
-    offer.coded_need       = AxiAddrW'(coded_bytes(FrameBlockW'(tile_blocks_q), block_32));
+    offer.coef_need        = coef_need_q;
+    offer.coded_need       = coded_need_q;
     offer.frame_coded_need = AxiAddrW'(coded_frame_q);
     offer.cost             = cost_q;
   end
