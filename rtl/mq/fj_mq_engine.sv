@@ -307,6 +307,8 @@ module fj_mq_engine
       held_sym_q    <= '0;
       round_robin_q <= '0;
       s1_valid_q    <= 1'b0;
+      s1_slot_q     <= '0;
+      s1_flush_q    <= 1'b0;
     end else begin
       for (int lane = 0; lane < LANES; lane++) begin
         if (lane_valid[lane] && lane_ready[lane]) begin
@@ -325,13 +327,15 @@ module fj_mq_engine
         round_robin_q <= (issue_slot == LaneW'(LANES - 1)) ? '0 : issue_slot + LaneW'(1);
       end
       s1_valid_q <= issue;
+      if (issue) begin
+        s1_slot_q  <= issue_slot;
+        s1_flush_q <= issue_flush;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (issue) begin
-      s1_slot_q     <= issue_slot;
-      s1_flush_q    <= issue_flush;
       s1_cx_q       <= issue_cx;
       s1_is_mps_q   <= issue_sym.d == issue_mps;
       s1_mps_q      <= issue_mps;
@@ -372,15 +376,19 @@ module fj_mq_engine
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s2_valid_q <= 1'b0;
+      s2_slot_q  <= '0;
+      s2_flush_q <= 1'b0;
     end else begin
       s2_valid_q <= s1_valid_q;
+      if (s1_valid_q) begin
+        s2_slot_q  <= s1_slot_q;
+        s2_flush_q <= s1_flush_q;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (s1_valid_q) begin
-      s2_slot_q     <= s1_slot_q;
-      s2_flush_q    <= s1_flush_q;
       s2_add_q      <= s1_add;
       s2_qe_q       <= s1_qe_q;
       s2_shift_q    <= s1_shift;
@@ -415,15 +423,19 @@ module fj_mq_engine
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s3_valid_q <= 1'b0;
+      s3_slot_q  <= '0;
+      s3_flush_q <= 1'b0;
     end else begin
       s3_valid_q <= s2_valid_q;
+      if (s2_valid_q) begin
+        s3_slot_q  <= s2_slot_q;
+        s3_flush_q <= s2_flush_q;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (s2_valid_q) begin
-      s3_slot_q      <= s2_slot_q;
-      s3_flush_q     <= s2_flush_q;
       s3_code_q      <= s2_code_set << s2_first_shift;
       s3_first_out_q <= s2_first_out;
       s3_rest_q      <= s2_flush_q ? '0 : s2_shift_q - s2_count;
@@ -494,15 +506,19 @@ module fj_mq_engine
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s4_valid_q <= 1'b0;
+      s4_slot_q  <= '0;
+      s4_flush_q <= 1'b0;
     end else begin
       s4_valid_q <= s3_valid_q;
+      if (s3_valid_q) begin
+        s4_slot_q  <= s3_slot_q;
+        s4_flush_q <= s3_flush_q;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (s3_valid_q) begin
-      s4_slot_q       <= s3_slot_q;
-      s4_flush_q      <= s3_flush_q;
       s4_bytes_q      <= s3_emit_bytes;
       s4_byte_count_q <= s3_emit_count;
     end
