@@ -1,7 +1,9 @@
 // Distortion reduction of every pass of a job, and the statistics beats that
-// go out in lane order once the scan is over. At a job's final token the sums
-// are copied into the job's bank and cleared, so the scan goes on into the
-// next job while they wait for the MQ coder to take their job and go out.
+// go out in lane order once the scan is over. Each sum is kept as two halves
+// with the carry between them registered, so no add is longer than half the
+// width. A cycle after a job's final token the sums are copied into the job's
+// bank and restarted, so the scan goes on into the next job while they wait
+// for the MQ coder to take their job and go out.
 module fj_t1_stats
   import fj_pkg::*;
   import fj_t1_pkg::*;
@@ -30,46 +32,92 @@ module fj_t1_stats
     output logic [NumBanks-1:0] busy
 );
 
-  logic signed [    DistW-1:0] total        [  NumPassSlots];
-  logic signed [    DistW-1:0] held         [      NumBanks] [NumPassSlots];
-  logic signed [    DistW-1:0] held_view    [1 << PassSlotW];
-  logic        [    PassW-1:0] held_count   [      NumBanks];
-  logic        [   PlaneW-1:0] held_top     [      NumBanks];
-  logic        [    PassW-1:0] held_first   [      NumBanks];
-  logic        [ NumBanks-1:0] held_has_top;
-  logic        [ NumBanks-1:0] waiting;
-  logic                        send_bank;
-  logic                        sending;
-  logic        [    PassW-1:0] lane;
-  logic        [PassSlotW-1:0] pass_slot;
-  logic        [   PlaneW-1:0] plane_step;
-  logic        [          1:0] pass_type;
-  logic        [    PassW-1:0] pass_index;
-  logic                        launch;
-  logic                        issue;
-  logic                        last_lane;
-  pass_type_e                  type_label;
+  localparam int unsigned LowW = DistW / 2;
+  localparam int unsigned HighW = DistW - LowW;
 
-  // Accumulators. The final token carries no decision, so nothing is added
-  // in the cycle they are cleared.
+  logic        [        LowW-1:0] total_low         [  NumPassSlots];
+  logic        [       HighW-1:0] total_high        [  NumPassSlots];
+  logic        [NumPassSlots-1:0] total_carry;
+  logic signed [       DistW-1:0] total             [  NumPassSlots];
+  logic                           add;
+  logic                           restart_q;
+  logic                           restart_bank_q;
+  logic                           restart_has_top_q;
+  logic        [      PlaneW-1:0] restart_top_q;
+  logic        [       PassW-1:0] restart_first_q;
+  logic        [       PassW-1:0] restart_count_q;
+  logic signed [       DistW-1:0] held              [      NumBanks] [NumPassSlots];
+  logic signed [       DistW-1:0] held_view         [1 << PassSlotW];
+  logic        [       PassW-1:0] held_count        [      NumBanks];
+  logic        [      PlaneW-1:0] held_top          [      NumBanks];
+  logic        [       PassW-1:0] held_first        [      NumBanks];
+  logic        [    NumBanks-1:0] held_has_top;
+  logic        [    NumBanks-1:0] waiting;
+  logic                           send_bank;
+  logic                           sending;
+  logic        [       PassW-1:0] lane;
+  logic        [   PassSlotW-1:0] pass_slot;
+  logic        [      PlaneW-1:0] plane_step;
+  logic        [             1:0] pass_type;
+  logic        [       PassW-1:0] pass_index;
+  logic                           launch;
+  logic                           issue;
+  logic                           last_lane;
+  pass_type_e                     type_label;
+
+  // Accumulators. The final token carries no decision and adds nothing, so
+  // the pending carries are all folded into the upper halves a cycle later,
+  // when the sums are copied and restart from the next job's first addend.
+  assign add = accumulate && !begin_stats;
+
   always_ff @(posedge clk) begin
-    if (!rst_n || begin_stats) begin
-      for (int s = 0; s < NumPassSlots; s++) total[s] <= '0;
-    end else if (accumulate) begin
+    if (!rst_n) begin
+      restart_q <= 1'b0;
+      restart_bank_q <= 1'b0;
       for (int s = 0; s < NumPassSlots; s++) begin
-        total[s] <= total[s] + DistW'($signed(contribution[s]));
+        total_low[s]   <= '0;
+        total_high[s]  <= '0;
+        total_carry[s] <= 1'b0;
+      end
+    end else begin
+      restart_q <= begin_stats;
+      if (begin_stats) restart_bank_q <= begin_bank;
+      for (int s = 0; s < NumPassSlots; s++) begin
+        logic [DistW-1:0] addend;
+        logic [ LowW-1:0] low;
+        logic [HighW-1:0] high;
+        logic             carry;
+        addend = add ? DistW'($signed(contribution[s])) : '0;
+        low = restart_q ? '0 : total_low[s];
+        high = restart_q ? '0 : total_high[s];
+        carry = !restart_q && total_carry[s];
+        {total_carry[s], total_low[s]} <= {1'b0, low} + {1'b0, addend[LowW-1:0]};
+        total_high[s] <= high + addend[DistW-1:LowW] + HighW'(carry);
       end
     end
+  end
+
+  for (genvar s = 0; s < NumPassSlots; s++) begin : g_total
+    assign total[s] = {total_high[s], total_low[s]};
   end
 
   // Sums of each finished scan, and the read view of the bank going out
   always_ff @(posedge clk) begin
     if (begin_stats) begin
-      held[begin_bank] <= total;
-      held_count[begin_bank] <= pass_count;
-      held_top[begin_bank] <= top_plane;
-      held_first[begin_bank] <= first_index;
-      held_has_top[begin_bank] <= has_top;
+      restart_has_top_q <= has_top;
+      restart_top_q <= top_plane;
+      restart_first_q <= first_index;
+      restart_count_q <= pass_count;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (restart_q) begin
+      held[restart_bank_q] <= total;
+      held_count[restart_bank_q] <= restart_count_q;
+      held_top[restart_bank_q] <= restart_top_q;
+      held_first[restart_bank_q] <= restart_first_q;
+      held_has_top[restart_bank_q] <= restart_has_top_q;
     end
   end
 
@@ -107,7 +155,7 @@ module fj_t1_stats
       stat_valid <= 1'b0;
       stat_last <= 1'b0;
     end else begin
-      if (begin_stats) waiting[begin_bank] <= 1'b1;
+      if (restart_q) waiting[restart_bank_q] <= 1'b1;
 
       if (launch) begin
         sending <= held_count[send_bank] != '0;
@@ -158,8 +206,9 @@ module fj_t1_stats
     end
   end
 
+  // A bank is busy from the cycle after its final token
   for (genvar b = 0; b < NumBanks; b++) begin : g_busy
-    assign busy[b] = waiting[b];
+    assign busy[b] = waiting[b] || (restart_q && restart_bank_q == 1'(b));
   end
 
 endmodule
