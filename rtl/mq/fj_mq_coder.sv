@@ -56,6 +56,7 @@ module fj_mq_coder
   } drain_state_e;
 
   coder_state_e state_q;
+  coder_state_e state_next;
   drain_state_e drain_state_q;
   job_t job_q;
   logic [PassW-1:0] first_pass_q;
@@ -64,7 +65,6 @@ module fj_mq_coder
   addr_t coded_addr_q;
   logic job_start;
   logic job_take;
-  logic tracker_free;
   logic seal;
 
   // Sealed job, as its drain and record need it
@@ -94,16 +94,17 @@ module fj_mq_coder
   assign offered_first = (offered_top || offered.plane_count == '0) ? '0 :
       {offered_below[PassW-2:0], 1'b0} + offered_below + PassW'(1);
 
-  // Registered readiness, low in reset
-  logic alive_q;
+  // Readies toward fj_t1 come straight from registers, which take the next
+  // state of the job sequence, the tracker and the statistics count. They are
+  // low in reset.
+  logic job_ready_q;
+  logic stat_ready_q;
+  logic lanes_open_next;
+  logic tracker_free_next;
+  logic stats_done_next;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) alive_q <= 1'b0;
-    else alive_q <= 1'b1;
-  end
-
-  assign sym.job_ready = alive_q && state_q == CODER_IDLE && tracker_free;
-  assign job_take = sym.job_valid && sym.job_ready;
+  assign sym.job_ready = job_ready_q;
+  assign job_take = sym.job_valid && job_ready_q;
   assign job_start = state_q == CODER_START;
 
   always_comb begin
@@ -119,13 +120,12 @@ module fj_mq_coder
   engine_entry_t [NumEngines-1:0] engine_entry;
   logic [NumEngines-1:0] engine_idle;
   logic [MaxPasses-1:0] lane_finished;
-  logic lanes_open;
 
   // Coder buffer outputs used by the engines
   logic [MaxPasses-1:0] pass_done;
   logic [MaxPasses-1:0] pass_kept;
 
-  assign lanes_open = state_q == CODER_CODE;
+  assign lanes_open_next = state_next == CODER_CODE;
 
   for (genvar engine = 0; engine < NumEngines; engine++) begin : g_engine
     localparam int unsigned Lanes = (MaxPasses - engine + NumEngines - 1) / NumEngines;
@@ -151,21 +151,21 @@ module fj_mq_coder
     fj_mq_engine #(
         .LANES(Lanes)
     ) u_engine (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .job_start    (job_start),
-        .lanes_open   (lanes_open),
-        .lane_valid   (valid),
-        .lane_ready   (ready),
-        .lane_sym     (symbol),
-        .lane_last    (last),
-        .lane_none    (none),
-        .lane_drop    (drop),
-        .lane_finished(finished),
-        .idle         (engine_idle[engine]),
-        .out_valid    (engine_valid[engine]),
-        .out_ready    (engine_ready[engine]),
-        .out_entry    (engine_entry[engine])
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .job_start      (job_start),
+        .lanes_open_next(lanes_open_next),
+        .lane_valid     (valid),
+        .lane_ready     (ready),
+        .lane_sym       (symbol),
+        .lane_last      (last),
+        .lane_none      (none),
+        .lane_drop      (drop),
+        .lane_finished  (finished),
+        .idle           (engine_idle[engine]),
+        .out_valid      (engine_valid[engine]),
+        .out_ready      (engine_ready[engine]),
+        .out_entry      (engine_entry[engine])
     );
   end
 
@@ -213,18 +213,22 @@ module fj_mq_coder
   logic [PassW-1:0] stat_count_q;
   logic stats_done_q;
 
-  assign sym.stat_ready = state_q == CODER_CODE && !stats_done_q;
+  assign sym.stat_ready = stat_ready_q;
+
+  always_comb begin
+    stats_done_next = stats_done_q;
+    if (job_start) stats_done_next = pass_count_q == '0;
+    else if (sym.stat_valid && stat_ready_q && sym.stat_last) stats_done_next = 1'b1;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stat_count_q <= '0;
       stats_done_q <= 1'b0;
-    end else if (job_start) begin
-      stat_count_q <= '0;
-      stats_done_q <= pass_count_q == '0;
-    end else if (sym.stat_valid && sym.stat_ready) begin
-      stat_count_q <= stat_count_q + PassW'(1);
-      if (sym.stat_last) stats_done_q <= 1'b1;
+    end else begin
+      stats_done_q <= stats_done_next;
+      if (job_start) stat_count_q <= '0;
+      else if (sym.stat_valid && stat_ready_q) stat_count_q <= stat_count_q + PassW'(1);
     end
   end
 
@@ -306,24 +310,30 @@ module fj_mq_coder
   );
 
   // Job sequence
+  always_comb begin
+    unique case (state_q)
+      CODER_IDLE: state_next = job_take ? CODER_START : CODER_IDLE;
+      CODER_START: state_next = CODER_CODE;
+      CODER_CODE: state_next = seal ? CODER_IDLE : CODER_CODE;
+      default: state_next = CODER_IDLE;
+    endcase
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_q <= CODER_IDLE;
       pass_count_q <= '0;
       first_pass_q <= '0;
+      job_ready_q <= 1'b0;
+      stat_ready_q <= 1'b0;
     end else begin
-      unique case (state_q)
-        CODER_IDLE: begin
-          if (job_take) begin
-            state_q <= CODER_START;
-            pass_count_q <= offered_count;
-            first_pass_q <= offered_first;
-          end
-        end
-        CODER_START: state_q <= CODER_CODE;
-        CODER_CODE: if (seal) state_q <= CODER_IDLE;
-        default: state_q <= CODER_IDLE;
-      endcase
+      state_q <= state_next;
+      if (job_take) begin
+        pass_count_q <= offered_count;
+        first_pass_q <= offered_first;
+      end
+      job_ready_q  <= state_next == CODER_IDLE && tracker_free_next;
+      stat_ready_q <= state_next == CODER_CODE && !stats_done_next;
     end
   end
 
@@ -385,6 +395,7 @@ module fj_mq_coder
   // Completion tracking. Responses come back in order, so they belong to the
   // older job until its count is complete.
   logic [1:0] track_valid_q;
+  logic [1:0] track_valid_next;
   logic [1:0] track_sealed_q;
   logic [1:0] track_error_q;
   logic [JobBurstW-1:0] track_issued_q[2];
@@ -397,7 +408,7 @@ module fj_mq_coder
   logic track_target;
   logic burst_issued;
 
-  assign tracker_free = track_valid_q != 2'b11;
+  assign tracker_free_next = track_valid_next != 2'b11;
   assign track_new = (track_valid_q == 2'b00) ? track_older_q : !track_older_q;
   assign track_target = (track_valid_q[track_older_q] &&
       track_returned_q[track_older_q] != track_issued_q[track_older_q]) ?
@@ -408,6 +419,12 @@ module fj_mq_coder
       track_returned_q[track_older_q] == track_issued_q[track_older_q];
   assign done_job = track_job_q[track_older_q];
   assign done_error = track_error_q[track_older_q];
+
+  always_comb begin
+    track_valid_next = track_valid_q;
+    if (job_take) track_valid_next[track_new] = 1'b1;
+    if (done_valid && done_ready) track_valid_next[track_older_q] = 1'b0;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -420,8 +437,8 @@ module fj_mq_coder
       track_drain_q <= 1'b0;
       track_older_q <= 1'b0;
     end else begin
+      track_valid_q <= track_valid_next;
       if (job_take) begin
-        track_valid_q[track_new] <= 1'b1;
         track_sealed_q[track_new] <= 1'b0;
         track_error_q[track_new] <= 1'b0;
         track_issued_q[track_new] <= '0;
@@ -437,10 +454,7 @@ module fj_mq_coder
         track_returned_q[track_target] <= track_returned_q[track_target] + JobBurstW'(1);
         if (resp_error) track_error_q[track_target] <= 1'b1;
       end
-      if (done_valid && done_ready) begin
-        track_valid_q[track_older_q] <= 1'b0;
-        track_older_q <= !track_older_q;
-      end
+      if (done_valid && done_ready) track_older_q <= !track_older_q;
     end
   end
 

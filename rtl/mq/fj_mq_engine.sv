@@ -15,7 +15,7 @@ module fj_mq_engine
     input  logic                      clk,
     input  logic                      rst_n,
     input  logic                      job_start,
-    input  logic                      lanes_open,
+    input  logic                      lanes_open_next,
     input  logic          [LANES-1:0] lane_valid,
     output logic          [LANES-1:0] lane_ready,
     input  symbol_t       [LANES-1:0] lane_sym,
@@ -69,11 +69,19 @@ module fj_mq_engine
     return result;
   endfunction
 
-  // Held lane beats
+  // Held lane beats, and a spare beat behind each
   logic    [       LANES-1:0] held_valid_q;
   logic    [       LANES-1:0] held_last_q;
   logic    [       LANES-1:0] held_none_q;
   symbol_t [       LANES-1:0] held_sym_q;
+  logic    [       LANES-1:0] spare_valid_q;
+  logic    [       LANES-1:0] spare_last_q;
+  logic    [       LANES-1:0] spare_none_q;
+  symbol_t [       LANES-1:0] spare_sym_q;
+  logic    [       LANES-1:0] lane_ready_q;
+  logic    [       LANES-1:0] lane_take;
+  logic    [       LANES-1:0] held_leave;
+  logic    [       LANES-1:0] spare_valid_next;
 
   // Pass state
   logic    [   IntervalW-1:0] interval_q        [    LANES];
@@ -266,9 +274,14 @@ module fj_mq_engine
   end
 
   assign held_discard = held_valid_q & lane_drop;
-  assign held_final   = (held_pop | held_discard) & held_last_q;
+  assign held_leave = held_pop | held_discard;
+  assign held_final = held_leave & held_last_q;
 
-  assign lane_ready   = {LANES{lanes_open}} & (~held_valid_q | held_pop | held_discard);
+  // The lane ready is a register, so a lane takes a beat only while its spare
+  // is empty, and the spare covers the cycle in which the held beat leaves
+  assign lane_ready = lane_ready_q;
+  assign lane_take = lane_valid & lane_ready_q;
+  assign spare_valid_next = (spare_valid_q & ~held_leave) | (lane_take & held_valid_q & ~held_leave);
 
   // Lanes whose last beat has left in this job
   logic [LANES-1:0] finished_q;
@@ -305,24 +318,40 @@ module fj_mq_engine
       held_last_q   <= '0;
       held_none_q   <= '0;
       held_sym_q    <= '0;
+      spare_valid_q <= '0;
+      spare_last_q  <= '0;
+      spare_none_q  <= '0;
+      lane_ready_q  <= '0;
       round_robin_q <= '0;
       s1_valid_q    <= 1'b0;
       s1_slot_q     <= '0;
       s1_flush_q    <= 1'b0;
     end else begin
       for (int lane = 0; lane < LANES; lane++) begin
-        if (lane_valid[lane] && lane_ready[lane]) begin
+        if (held_leave[lane] && spare_valid_q[lane]) begin
+          held_last_q[lane] <= spare_last_q[lane];
+          held_none_q[lane] <= spare_none_q[lane];
+          held_sym_q[lane]  <= spare_sym_q[lane];
+        end else if (lane_take[lane] && (held_leave[lane] || !held_valid_q[lane])) begin
           held_valid_q[lane] <= 1'b1;
           held_last_q[lane]  <= lane_last[lane] || lane_none[lane];
           held_none_q[lane]  <= lane_none[lane];
           held_sym_q[lane]   <= lane_sym[lane];
-        end else if (held_pop[lane] || held_discard[lane]) begin
+        end else if (held_leave[lane]) begin
           held_valid_q[lane] <= 1'b0;
         end else if (issue && issue_slot == LaneW'(lane)) begin
           // Last decision issued: the beat stays as the pass flush
           held_none_q[lane] <= 1'b1;
         end
+
+        if (lane_take[lane] && held_valid_q[lane] && !held_leave[lane]) begin
+          spare_last_q[lane] <= lane_last[lane] || lane_none[lane];
+          spare_none_q[lane] <= lane_none[lane];
+          spare_sym_q[lane]  <= lane_sym[lane];
+        end
       end
+      spare_valid_q <= spare_valid_next;
+      lane_ready_q  <= {LANES{lanes_open_next}} & ~spare_valid_next;
       if (issue) begin
         round_robin_q <= (issue_slot == LaneW'(LANES - 1)) ? '0 : issue_slot + LaneW'(1);
       end

@@ -96,16 +96,14 @@ module fj_t1_coder
   logic                                                 stat_last;
   pass_stat_t                                           stat;
 
-  // Job intake. The ready is low in reset.
-  logic                                                 alive;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) alive <= 1'b0;
-    else alive <= 1'b1;
-  end
+  // Job intake. The ready is a register that takes the next bank state, and is
+  // low in reset.
+  logic           [    NumBanks-1:0]                    loaded_next;
+  logic                                                 load_bank_next;
+  logic                                                 job_ready_q;
 
   assign job_valid = job.valid;
-  assign job_ready = alive && !loaded_q[load_bank_q];
+  assign job_ready = job_ready_q;
   assign job.ready = job_ready;
   assign job_take  = job_valid && job_ready;
   assign scanning  = loaded_q != '0;
@@ -167,6 +165,13 @@ module fj_t1_coder
   assign handoff_taken = handoff_valid && handoff_ready;
   assign free_bank = loaded_q[oldest_q] && scanned_q[oldest_q] && handed_q[oldest_q] &&
       lane_pending_q[oldest_q] == '0 && !stats_busy[oldest_q];
+  assign load_bank_next = load_bank_q ^ job_take;
+
+  always_comb begin
+    loaded_next = loaded_q;
+    if (job_take) loaded_next[load_bank_q] = 1'b1;
+    if (free_bank) loaded_next[oldest_q] = 1'b0;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -181,13 +186,13 @@ module fj_t1_coder
       fetch_bank_q <= 1'b0;
       handoff_bank_q <= 1'b0;
       oldest_q <= 1'b0;
+      job_ready_q <= 1'b0;
     end else begin
       prepare_q <= job_take;
-      if (job_take) begin
-        loaded_q[load_bank_q] <= 1'b1;
-        prepare_bank_q <= load_bank_q;
-        load_bank_q <= !load_bank_q;
-      end
+      loaded_q <= loaded_next;
+      load_bank_q <= load_bank_next;
+      job_ready_q <= !loaded_next[load_bank_next];
+      if (job_take) prepare_bank_q <= load_bank_q;
       if (prepare_q) prepared_q[prepare_bank_q] <= 1'b1;
       if (fetch_start) begin
         fetched_q[fetch_bank_q] <= 1'b1;
@@ -199,7 +204,6 @@ module fj_t1_coder
       end
       if (job_end) scanned_q[out_bank] <= 1'b1;
       if (free_bank) begin
-        loaded_q[oldest_q] <= 1'b0;
         prepared_q[oldest_q] <= 1'b0;
         fetched_q[oldest_q] <= 1'b0;
         handed_q[oldest_q] <= 1'b0;

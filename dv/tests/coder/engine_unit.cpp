@@ -84,7 +84,7 @@ class Bench : public fj::Agent {
 
   void drive(const fj::Tick& tick) override {
     top_.job_start = 0;
-    top_.lanes_open = 0;
+    top_.lanes_open_next = 0;
     top_.lane_valid = 0;
     top_.lane_last = 0;
     top_.lane_none = 0;
@@ -95,12 +95,14 @@ class Bench : public fj::Agent {
       top_.lane_sym = symbols & ((1ull << (kLanes * kSymbolBits)) - 1);
       return;
     }
+    // The lanes open in the cycle after the start pulse, as in the block coder
     if (phase_ == Phase::kStart) {
       top_.job_start = 1;
+      top_.lanes_open_next = 1;
       top_.lane_sym = symbols & ((1ull << (kLanes * kSymbolBits)) - 1);
       return;
     }
-    top_.lanes_open = 1;
+    top_.lanes_open_next = 1;
     for (int l = 0; l < kLanes; l++) {
       Lane& lane = lanes_[l];
       if (!lane.active) continue;

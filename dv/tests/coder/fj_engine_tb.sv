@@ -9,7 +9,7 @@ module fj_engine_tb
     input logic rst_n,
 
     input  logic                             job_start,
-    input  logic                             lanes_open,
+    input  logic                             lanes_open_next,
     input  logic [                LANES-1:0] lane_valid,
     output logic [                LANES-1:0] lane_ready,
     input  logic [LANES*$bits(symbol_t)-1:0] lane_sym,
@@ -39,21 +39,21 @@ module fj_engine_tb
   fj_mq_engine #(
       .LANES(LANES)
   ) u_engine (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .job_start    (job_start),
-      .lanes_open   (lanes_open),
-      .lane_valid   (lane_valid),
-      .lane_ready   (lane_ready),
-      .lane_sym     (symbols),
-      .lane_last    (lane_last),
-      .lane_none    (lane_none),
-      .lane_drop    (lane_drop),
-      .lane_finished(lane_finished),
-      .idle         (idle),
-      .out_valid    (out_valid),
-      .out_ready    (out_ready),
-      .out_entry    (entry)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .job_start      (job_start),
+      .lanes_open_next(lanes_open_next),
+      .lane_valid     (lane_valid),
+      .lane_ready     (lane_ready),
+      .lane_sym       (symbols),
+      .lane_last      (lane_last),
+      .lane_none      (lane_none),
+      .lane_drop      (lane_drop),
+      .lane_finished  (lane_finished),
+      .idle           (idle),
+      .out_valid      (out_valid),
+      .out_ready      (out_ready),
+      .out_entry      (entry)
   );
 
   assign mon_issue = u_engine.issue;

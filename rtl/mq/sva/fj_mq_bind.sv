@@ -14,6 +14,7 @@ bind fj_mq_engine fj_mq_engine_chk #(
     .lane_none      (lane_none),
     .lane_drop      (lane_drop),
     .held_valid_q   (held_valid_q),
+    .spare_valid_q  (spare_valid_q),
     .credit_ok      (credit_ok),
     .issue          (issue),
     .issue_slot     (issue_slot),

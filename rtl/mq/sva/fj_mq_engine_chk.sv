@@ -16,6 +16,7 @@ module fj_mq_engine_chk
     input logic    [       LANES-1:0] lane_none,
     input logic    [       LANES-1:0] lane_drop,
     input logic    [       LANES-1:0] held_valid_q,
+    input logic    [       LANES-1:0] spare_valid_q,
     input logic                       credit_ok,
     input logic                       issue,
     input logic    [       LaneW-1:0] issue_slot,
@@ -53,6 +54,18 @@ module fj_mq_engine_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         lane_valid[lane] && !lane_none[lane] |-> lane_sym[lane].cx < CxW'(NumCx))
     else $error("%m: lane %0d context label out of range", lane);
+  end
+
+  // Spare beats
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_spare
+    a_spare_room :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lane_valid[lane] && lane_ready[lane] |-> !spare_valid_q[lane])
+    else $error("%m: lane %0d took a beat with its spare full", lane);
+
+    a_spare_behind :
+    assert property (@(posedge clk) disable iff (!rst_n) spare_valid_q[lane] |-> held_valid_q[lane])
+    else $error("%m: lane %0d has a spare beat and no held beat", lane);
   end
 
   // Two lanes holding symbols keep the engine issuing every cycle
