@@ -239,22 +239,29 @@ module fj_mq_buffer
   logic drain_end;
   logic [PassW-1:0] drain_next_pass;
   logic [1:0] drain_tail;
+  logic [PassW-1:0] drain_load_pass;
+  logic drain_pass_kept_q;
+  logic [PassWordCountW-1:0] drain_last_index_q;
+  logic drain_more_q;
 
   logic drain_page_done;
 
-  assign drain_kept = drain_ok_view[drain_pass_q];
-  assign drain_last_word = drain_word_q == drain_words_view[drain_pass_q] - PassWordCountW'(1);
+  // The kept flag, last word and later kept passes of the pass being drained
+  // are loaded with the pass, so that the walk's control reads only registers
+  assign drain_kept = drain_pass_kept_q;
+  assign drain_last_word = drain_word_q == drain_last_index_q;
   assign drain_next_pass = drain_pass_q + PassW'(1);
   assign drain_tail = drain_length_view[drain_pass_q][1:0];
+  assign drain_load_pass = drain_start ? '0 : drain_next_pass;
 
   always_comb begin
     for (int pass = 0; pass < MaxPasses; pass++) begin
-      later_kept[pass] = drain_kept_q[pass] && PassW'(pass) > drain_pass_q;
+      later_kept[pass] = drain_kept_q[pass] && PassW'(pass) > drain_load_pass;
     end
   end
 
   assign drain_read = drain_active_q && drain_kept && drain_credit && !write_now;
-  assign drain_end = drain_read && drain_last_word && later_kept == '0;
+  assign drain_end = drain_read && drain_last_word && !drain_more_q;
   assign drain_page_done = drain_read && (drain_last_word || drain_word_q[PageWordW-1:0] == '1);
 
   // Buffer RAM
@@ -386,6 +393,23 @@ module fj_mq_buffer
   end
 
   // Drain walk
+  logic drain_pass_load;
+
+  assign drain_pass_load = drain_start ||
+      (drain_active_q && (!drain_kept || (drain_read && drain_last_word)));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drain_pass_kept_q  <= 1'b0;
+      drain_last_index_q <= '0;
+      drain_more_q       <= 1'b0;
+    end else if (drain_pass_load) begin
+      drain_pass_kept_q  <= drain_ok_view[drain_load_pass];
+      drain_last_index_q <= drain_words_view[drain_load_pass] - PassWordCountW'(1);
+      drain_more_q       <= later_kept != '0;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       drain_active_q <= 1'b0;
@@ -402,7 +426,7 @@ module fj_mq_buffer
         drain_pass_q <= drain_next_pass;
         drain_page_q <= drain_head_view[drain_next_pass];
         drain_word_q <= '0;
-        if (later_kept == '0) drain_active_q <= 1'b0;
+        if (!drain_more_q) drain_active_q <= 1'b0;
       end else if (drain_read) begin
         if (drain_last_word) begin
           drain_pass_q <= drain_next_pass;

@@ -2,7 +2,8 @@
 // 16-byte beats and queued, and a burst of up to 16 beats is requested once
 // all its beats are queued, so a granted burst never stalls the write
 // channel. After the data, the record fields this job owns are written with
-// strobes, straight from the pass state.
+// strobes from the pass state. The request leaves from registers, and each
+// record beat is formed a cycle ahead, for the beat index it will then have.
 module fj_mq_drain
   import fj_pkg::*;
   import fj_mq_pkg::*;
@@ -186,6 +187,7 @@ module fj_mq_drain
   logic [RecordBeatW:0] record_span;
   logic [BurstW-1:0] record_burst;
   logic [RecordBeatW-1:0] pull_beat_q;
+  logic [RecordBeatW-1:0] pull_next;
 
   assign job_beat = RecordBeatW'(RecordJobBeat) + RecordBeatW'(job.job_index[JobW-1:2]);
   assign header_first = job.last_job ? '0 : job_beat;
@@ -199,19 +201,44 @@ module fj_mq_drain
   assign record_burst = (record_span >= (RecordBeatW + 1)'(AxiMaxBeats)) ? BurstW'(AxiMaxBeats) :
       BurstW'(record_span);
 
+  // Burst request. The state behind a request changes only when it is granted,
+  // so the registered copy stays valid until then and drops right after.
+  logic request;
+  logic [MemLenW-1:0] request_len;
+  addr_t request_addr;
+  logic req_valid_q;
+  logic [MemLenW-1:0] req_len_q;
+  addr_t req_addr_q;
+  logic granted;
+
   always_comb begin
-    req_valid = 1'b0;
-    req_addr  = coded_addr + {data_sent_q, 4'd0};
-    req_len   = MemLenW'(data_burst - BurstW'(1));
+    request = 1'b0;
+    request_addr = coded_addr + {data_sent_q, 4'd0};
+    request_len = MemLenW'(data_burst - BurstW'(1));
     if (phase_q == PHASE_DATA) begin
-      req_valid = !burst_active_q && data_remaining != '0 &&
-          queue_count_q >= BeatQueueW'(data_burst);
+      request = !burst_active_q && data_remaining != '0 && queue_count_q >= BeatQueueW'(data_burst);
     end else if (phase_q == PHASE_RECORD) begin
-      req_valid = !burst_active_q && !record_finished_q;
-      req_addr  = job.record_addr + AxiAddrW'({record_beat_q, 4'd0});
-      req_len   = MemLenW'(record_burst - BurstW'(1));
+      request = !burst_active_q && !record_finished_q;
+      request_addr = job.record_addr + AxiAddrW'({record_beat_q, 4'd0});
+      request_len = MemLenW'(record_burst - BurstW'(1));
     end
   end
+
+  assign granted = req_valid_q && req_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) req_valid_q <= 1'b0;
+    else req_valid_q <= request && !granted;
+  end
+
+  always_ff @(posedge clk) begin
+    req_addr_q <= request_addr;
+    req_len_q  <= request_len;
+  end
+
+  assign req_valid = req_valid_q;
+  assign req_addr  = req_addr_q;
+  assign req_len   = req_len_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -235,15 +262,15 @@ module fj_mq_drain
       end else if (record_done) begin
         phase_q <= PHASE_IDLE;
       end
+      pull_beat_q <= pull_next;
 
-      if (req_valid && req_ready) begin
+      if (granted) begin
         burst_active_q <= 1'b1;
         if (phase_q == PHASE_DATA) begin
           burst_left_q <= data_burst;
           data_sent_q  <= data_sent_q + BeatCountW'(data_burst);
         end else begin
           burst_left_q <= record_burst;
-          pull_beat_q  <= record_beat_q;
           if (record_span > (RecordBeatW + 1)'(AxiMaxBeats)) begin
             record_beat_q <= record_beat_q + RecordBeatW'(AxiMaxBeats);
           end else if (!record_second_q && pass_count != '0) begin
@@ -255,7 +282,6 @@ module fj_mq_drain
         end
       end else if (beat_valid && beat_ready) begin
         burst_left_q <= burst_left_q - BurstW'(1);
-        pull_beat_q  <= pull_beat_q + RecordBeatW'(1);
         if (burst_left_q == BurstW'(1)) burst_active_q <= 1'b0;
       end
     end
@@ -264,9 +290,17 @@ module fj_mq_drain
   assign data_done   = phase_q == PHASE_DATA && data_remaining == '0 && !burst_active_q;
   assign record_done = phase_q == PHASE_RECORD && record_finished_q && !burst_active_q;
 
-  // Record beat contents
+  // Record beat contents, for the beat index of the next cycle
   record_header_t header;
   beat_t record_beat;
+  beat_t record_data_q;
+
+  always_comb begin
+    pull_next = pull_beat_q;
+    if (granted && phase_q != PHASE_DATA) pull_next = record_beat_q;
+    else if (beat_valid && beat_ready) pull_next = pull_beat_q + RecordBeatW'(1);
+  end
+
   pass_entry_t pass_entry[2];
   logic [1:0] pass_owned;
 
@@ -295,7 +329,7 @@ module fj_mq_drain
     logic [  PassW:0] local_pass;
     logic [PassW-1:0] index;
 
-    assign block_pass = (PassW + 1)'({pull_beat_q - RecordBeatW'(RecordPassBeat), 1'(half)});
+    assign block_pass = (PassW + 1)'({pull_next - RecordBeatW'(RecordPassBeat), 1'(half)});
     assign local_pass = block_pass - {1'b0, first_pass};
     assign index = (local_pass < (PassW + 1)'(MaxPasses)) ? local_pass[PassW-1:0] : '0;
     assign pass_owned[half] = block_pass >= {1'b0, first_pass} && local_pass < {1'b0, pass_count};
@@ -326,7 +360,7 @@ module fj_mq_drain
   always_comb begin
     record_beat.data = '0;
     record_beat.strb = '0;
-    if (pull_beat_q == '0) begin
+    if (pull_next == '0) begin
       record_beat.data[31:0] = header;
       for (int layer = 0; layer < MaxLayers; layer++) begin
         record_beat.data[32+8*layer+:PassW] = job.layer_passes[layer];
@@ -336,10 +370,10 @@ module fj_mq_drain
       // The jobs of a block can drain on several coders in any order, so only
       // the last job writes the header with the block's totals
       record_beat.strb = job.last_job ? '1 : '0;
-    end else if (pull_beat_q < RecordBeatW'(RecordPassBeat)) begin
+    end else if (pull_next < RecordBeatW'(RecordPassBeat)) begin
       for (int lane = 0; lane < 4; lane++) begin
         record_beat.data[32*lane+:32] = coded_addr;
-        if ({pull_beat_q[1:0] - 2'd1, 2'(lane)} == job.job_index[3:0]) begin
+        if ({pull_next[1:0] - 2'd1, 2'(lane)} == job.job_index[3:0]) begin
           record_beat.strb[4*lane+:4] = '1;
         end
       end
@@ -351,9 +385,13 @@ module fj_mq_drain
     end
   end
 
+  always_ff @(posedge clk) begin
+    record_data_q <= record_beat;
+  end
+
   // Beat source
   assign beat_valid = burst_active_q && (phase_q == PHASE_RECORD || queue_count_q != '0);
-  assign beat = (phase_q == PHASE_RECORD) ? record_beat : queue_view[queue_read_q];
+  assign beat = (phase_q == PHASE_RECORD) ? record_data_q : queue_view[queue_read_q];
   assign queue_pop = phase_q == PHASE_DATA && beat_valid && beat_ready;
 
 endmodule
