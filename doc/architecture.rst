@@ -308,6 +308,15 @@ while the current one scans, and fj_mq seals a finished job into a second
 copy so that its engines take the next job while the drain writes the last
 one out.
 
+Every ready between fj_t1 and fj_mq is a register. An engine holds one beat
+of each of its lanes and a spare beat behind it, and raises a lane's ready a
+cycle ahead whenever the spare will be empty, so a lane can still take a
+beat in every cycle. The job and statistics readies are computed from the next
+state of the coder. The pass statistics are summed in two halves with the
+carry between them registered, and are copied to the job's bank a cycle
+after its final token, once the last carry is in. A coder's drain presents
+its burst requests and write beats to the shared write port from registers.
+
 Rate control and output
 -----------------------
 

@@ -689,6 +689,28 @@ macros.
      - 77,154
      - -22
 
+A unit keeps 100 ps of slack for the spread between synthesis runs. This is
+checked with ``make synth`` and ``SYNTH_MARGIN=100`` on the unit's flat top,
+under the SDC of the whole design. For the two coder units the flat top is
+the one that ``pnr/flat_top.py`` writes for ``make pnr``, and ``SYNTH_F``
+names a file list with ``-f rtl/fj_top.f`` and that file, for example::
+
+  python3 pnr/flat_top.py --unit fj_mq_coder --file rtl/mq/fj_mq_coder.sv \
+    --top rtl/fj_top.sv --parent fj_mq --interfaces rtl/pkg -o build/fj_mq_coder_flat.sv
+  printf '%s\n' '-f rtl/fj_top.f' build/fj_mq_coder_flat.sv > build/fj_mq_coder.f
+  make synth SYNTH_TOP=fj_mq_coder_flat SYNTH_F=build/fj_mq_coder.f SYNTH_MARGIN=100
+
+Both coder units meet with the margin, ``fj_t1_coder_flat`` with 0 ps and
+``fj_mq_coder_flat`` with 28 ps to spare beyond it (61,937 and 106,164
+cells). Once the clock is met, synthesis works for area, so the spare slack
+of a met run stays small whatever the design could reach. The latest paths
+of these runs were a lane FIFO's read pointer to ``sym_sym_last`` in
+fj_t1_coder, and in fj_mq_coder the write port's request ready through the
+drain's next record beat index to the record beat register. The
+``make pnr-synth`` figures of the two coders in the table above come from an
+earlier revision, before the coders' readies and drain outputs were
+registered.
+
 fj_ingest, with 24 ``fakeregfile_128x64`` macros, does not route. The router
 leaves metal spacing faults on M4 at fixed shapes beside the macros and stops
 when the count no longer falls: at the default utilization of 45% its best
