@@ -1,9 +1,9 @@
 // Distortion reduction of every pass of a job, and the statistics beats that
 // go out in lane order once the scan is over. Each sum is kept as two halves
 // with the carry between them registered, so no add is longer than half the
-// width. A cycle after a job's final token the sums are copied into the job's
-// bank and restarted, so the scan goes on into the next job while they wait
-// for the MQ coder to take their job and go out.
+// width. At a job's final token its pass fields go into the job's bank, and
+// a cycle later its sums follow and restart, so the scan goes on into the next
+// job while they wait for the MQ coder to take their job and go out.
 module fj_t1_stats
   import fj_pkg::*;
   import fj_t1_pkg::*;
@@ -35,22 +35,18 @@ module fj_t1_stats
   localparam int unsigned LowW = DistW / 2;
   localparam int unsigned HighW = DistW - LowW;
 
-  logic        [        LowW-1:0] total_low         [  NumPassSlots];
-  logic        [       HighW-1:0] total_high        [  NumPassSlots];
+  logic        [        LowW-1:0] total_low      [  NumPassSlots];
+  logic        [       HighW-1:0] total_high     [  NumPassSlots];
   logic        [NumPassSlots-1:0] total_carry;
-  logic signed [       DistW-1:0] total             [  NumPassSlots];
+  logic signed [       DistW-1:0] total          [  NumPassSlots];
   logic                           add;
   logic                           restart_q;
   logic                           restart_bank_q;
-  logic                           restart_has_top_q;
-  logic        [      PlaneW-1:0] restart_top_q;
-  logic        [       PassW-1:0] restart_first_q;
-  logic        [       PassW-1:0] restart_count_q;
-  logic signed [       DistW-1:0] held              [      NumBanks] [NumPassSlots];
-  logic signed [       DistW-1:0] held_view         [1 << PassSlotW];
-  logic        [       PassW-1:0] held_count        [      NumBanks];
-  logic        [      PlaneW-1:0] held_top          [      NumBanks];
-  logic        [       PassW-1:0] held_first        [      NumBanks];
+  logic signed [       DistW-1:0] held           [      NumBanks] [NumPassSlots];
+  logic signed [       DistW-1:0] held_view      [1 << PassSlotW];
+  logic        [       PassW-1:0] held_count     [      NumBanks];
+  logic        [      PlaneW-1:0] held_top       [      NumBanks];
+  logic        [       PassW-1:0] held_first     [      NumBanks];
   logic        [    NumBanks-1:0] held_has_top;
   logic        [    NumBanks-1:0] waiting;
   logic                           send_bank;
@@ -101,24 +97,17 @@ module fj_t1_stats
     assign total[s] = {total_high[s], total_low[s]};
   end
 
-  // Sums of each finished scan, and the read view of the bank going out
+  // Each finished scan, and the read view of the bank going out. A bank can
+  // launch in the cycle after its final token, but its first beat reads the
+  // sums a cycle later, when they are in.
   always_ff @(posedge clk) begin
     if (begin_stats) begin
-      restart_has_top_q <= has_top;
-      restart_top_q <= top_plane;
-      restart_first_q <= first_index;
-      restart_count_q <= pass_count;
+      held_count[begin_bank] <= pass_count;
+      held_top[begin_bank] <= top_plane;
+      held_first[begin_bank] <= first_index;
+      held_has_top[begin_bank] <= has_top;
     end
-  end
-
-  always_ff @(posedge clk) begin
-    if (restart_q) begin
-      held[restart_bank_q] <= total;
-      held_count[restart_bank_q] <= restart_count_q;
-      held_top[restart_bank_q] <= restart_top_q;
-      held_first[restart_bank_q] <= restart_first_q;
-      held_has_top[restart_bank_q] <= restart_has_top_q;
-    end
+    if (restart_q) held[restart_bank_q] <= total;
   end
 
   for (genvar s = 0; s < (1 << PassSlotW); s++) begin : g_view
@@ -155,7 +144,7 @@ module fj_t1_stats
       stat_valid <= 1'b0;
       stat_last <= 1'b0;
     end else begin
-      if (restart_q) waiting[restart_bank_q] <= 1'b1;
+      if (begin_stats) waiting[begin_bank] <= 1'b1;
 
       if (launch) begin
         sending <= held_count[send_bank] != '0;
@@ -206,9 +195,8 @@ module fj_t1_stats
     end
   end
 
-  // A bank is busy from the cycle after its final token
   for (genvar b = 0; b < NumBanks; b++) begin : g_busy
-    assign busy[b] = waiting[b] || (restart_q && restart_bank_q == 1'(b));
+    assign busy[b] = waiting[b];
   end
 
 endmodule

@@ -84,3 +84,13 @@ bind fj_t1_plane fj_t1_plane_chk u_plane_chk (
     .spp_context(spp_zero.cx),
     .cup_context(cup_zero.cx)
 );
+
+bind fj_t1_stats fj_t1_stats_chk u_stats_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .restart_q     (restart_q),
+    .restart_bank_q(restart_bank_q),
+    .total_carry   (total_carry),
+    .issue         (issue),
+    .send_bank     (send_bank)
+);
