@@ -202,7 +202,14 @@ module fj_mq_drain
       BurstW'(record_span);
 
   // Burst request. The state behind a request changes only when it is granted,
-  // so the registered copy stays valid until then and drops right after.
+  // so the registered copy stays valid until then and drops right after. It is
+  // formed from the state of the next cycle (the record start, the last beat of
+  // a burst and the beat queue's next count), so that it is presented in the
+  // same cycle as a request formed from the state itself.
+  logic burst_ending;
+  logic [BeatQueueW-1:0] queue_count_next;
+  logic [RecordBeatW:0] start_span;
+  logic [BurstW-1:0] start_burst;
   logic request;
   logic [MemLenW-1:0] request_len;
   addr_t request_addr;
@@ -211,14 +218,25 @@ module fj_mq_drain
   addr_t req_addr_q;
   logic granted;
 
+  assign burst_ending = beat_valid && beat_ready && burst_left_q == BurstW'(1);
+  assign queue_count_next = queue_count_q + BeatQueueW'(pack_push) - BeatQueueW'(queue_pop);
+  assign start_span = {1'b0, job_beat} - {1'b0, header_first} + (RecordBeatW + 1)'(1);
+  assign start_burst = (start_span >= (RecordBeatW + 1)'(AxiMaxBeats)) ? BurstW'(AxiMaxBeats) :
+      BurstW'(start_span);
+
   always_comb begin
     request = 1'b0;
     request_addr = coded_addr + {data_sent_q, 4'd0};
     request_len = MemLenW'(data_burst - BurstW'(1));
-    if (phase_q == PHASE_DATA) begin
-      request = !burst_active_q && data_remaining != '0 && queue_count_q >= BeatQueueW'(data_burst);
+    if (record_start) begin
+      request = 1'b1;
+      request_addr = job.record_addr + AxiAddrW'({header_first, 4'd0});
+      request_len = MemLenW'(start_burst - BurstW'(1));
+    end else if (phase_q == PHASE_DATA) begin
+      request = data_remaining != '0 && (!burst_active_q || burst_ending) &&
+          queue_count_next >= BeatQueueW'(data_burst);
     end else if (phase_q == PHASE_RECORD) begin
-      request = !burst_active_q && !record_finished_q;
+      request = (!burst_active_q || burst_ending) && !record_finished_q;
       request_addr = job.record_addr + AxiAddrW'({record_beat_q, 4'd0});
       request_len = MemLenW'(record_burst - BurstW'(1));
     end
