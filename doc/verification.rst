@@ -700,16 +700,16 @@ names a file list with ``-f rtl/fj_top.f`` and that file, for example::
   printf '%s\n' '-f rtl/fj_top.f' build/fj_mq_coder_flat.sv > build/fj_mq_coder.f
   make synth SYNTH_TOP=fj_mq_coder_flat SYNTH_F=build/fj_mq_coder.f SYNTH_MARGIN=100
 
-Both coder units meet with the margin, ``fj_t1_coder_flat`` with 0 ps and
-``fj_mq_coder_flat`` with 28 ps to spare beyond it (61,937 and 106,164
+Both coder units meet with the margin, ``fj_t1_coder_flat`` with 4 ps and
+``fj_mq_coder_flat`` with 1 ps to spare beyond it (61,686 and 107,063
 cells). Once the clock is met, synthesis works for area, so the spare slack
 of a met run stays small whatever the design could reach. The latest paths
-of these runs were a lane FIFO's read pointer to ``sym_sym_last`` in
-fj_t1_coder, and in fj_mq_coder the write port's request ready through the
-drain's next record beat index to the record beat register. The
-``make pnr-synth`` figures of the two coders in the table above come from an
-earlier revision, before the coders' readies and drain outputs were
-registered.
+of these runs were the scan stall, through the add enable of the pass
+statistics, into an upper sum half in fj_t1_coder, and in fj_mq_coder the
+coder buffer's current entry, through its pass's drop flag, to the kept byte
+count. The ``make pnr-synth`` figures of the two coders in the table above
+come from an earlier revision, before the coders' readies and drain outputs
+were registered.
 
 fj_ingest, with 24 ``fakeregfile_128x64`` macros, does not route. The router
 leaves metal spacing faults on M4 at fixed shapes beside the macros and stops
