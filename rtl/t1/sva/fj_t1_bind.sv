@@ -25,7 +25,8 @@ bind fj_t1_coder fj_t1_coder_chk u_coder_chk (
     .final_token     (final_q),
     .loaded          (loaded_q),
     .fetch_start     (fetch_start),
-    .job_take        (job_take)
+    .job_take        (job_take),
+    .take_job        (job.data)
 );
 
 bind fj_t1_lane_fifo fj_t1_lane_fifo_chk #(
@@ -68,7 +69,16 @@ bind fj_t1_fetch fj_t1_fetch_chk u_fetch_chk (
     .expect_response(response_due),
     .fifo_push      (fifo_push),
     .fifo_ready     (fifo_ready),
-    .reserved       (reserved)
+    .reserved       (reserved),
+    .start          (start),
+    .issue_valid    (issue.valid),
+    .issue_complete (issue.complete),
+    .issue_job_end  (issue.job_end),
+    .issue_width    (width[bank]),
+    .issue_height   (height[bank]),
+    .issue_stripes  (stripes[bank]),
+    .column_pop     (column_pop),
+    .fifo_data      (fifo_data)
 );
 
 // The plane slot has no clock of its own, so the checker takes the context stage's

@@ -30,7 +30,11 @@ module fj_t1_coder_chk
     input logic                       final_token,
     input logic       [ NumBanks-1:0] loaded,
     input logic                       fetch_start,
-    input logic                       job_take
+    input logic                       job_take,
+    // Only the fields that the coder reads are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input job_t                       take_job
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   logic [PassW-1:0] stat_beats;
@@ -120,5 +124,27 @@ module fj_t1_coder_chk
 
   assert property (@(posedge clk) disable iff (!rst_n) final_token |-> lane_writes == '0)
   else $error("decisions on a job's final token");
+
+  // Known control and job fields. A field that the coder reads must be known when the
+  // job is taken, because the fetch and scan decide on it cycle by cycle.
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {job_take, fetch_start, advance, final_token, job_end, out_bank, lane_writes, loaded}
+  ))
+  else $error("unknown coder control");
+
+  assert property (@(posedge clk) disable iff (!rst_n) job_take |-> !$isunknown(
+      {
+        take_job.slot,
+        take_job.tag,
+        take_job.band,
+        take_job.width,
+        take_job.height,
+        take_job.num_planes,
+        take_job.last_job,
+        take_job.top_plane,
+        take_job.plane_count
+      }
+  ))
+  else $error("job taken with an unknown field that the coder reads");
 
 endmodule
