@@ -506,8 +506,9 @@ not complete yet.
      - Minutes to an hour a unit, on a flow and kit outside the test set-up.
    * - Gate-level runs of the whole block's netlist
      - ``make pnr-gate``
-     - The netlist takes ``make synth`` first, and the four-state simulator
-       runs 2.5 million cells at a few cycles per second.
+     - The netlist takes ``make synth`` first (25 CPU minutes), and the
+       four-state simulator runs 2.5 million cells at about 30 cycles per
+       second.
    * - The long whole-block runs (tests registered with ``_OUTSIDE_CI``)
      - ``make test-full``
      - Verilator runs fj_top at about 600 cycles per CPU second, so the full
@@ -518,7 +519,7 @@ Layout and gate level
 ---------------------
 
 ``make pnr`` takes the block to a routed layout on ASAP7 one unit at a time,
-because the whole block (2,468,323 cells after ``make synth``) is far beyond
+because the whole block (2,513,125 cells after ``make synth``) is far beyond
 what one run of the layout flow can take. The units are fj_csr, fj_mem,
 fj_sched, fj_ingest, fj_dwt, fj_cbuild, fj_rdest, fj_rate, fj_t2 and fj_out,
 and one coder of each of fj_t1 and fj_mq (``fj_t1_coder`` and
@@ -714,21 +715,32 @@ then checks that no request or interrupt appeared. ``top_short`` runs its
 short case: a small 5/3 frame byte for byte against the model, a reset with a
 frame in flight, accesses in the first cycle after it, and the frame again.
 
-On the netlist of the whole block (2,468,323 cells), ``reset_idle`` passes:
-every control output is known once reset is released. ``top_short`` fails at
-gate level, while the same case passes in RTL in four states (40,446 cycles).
-The refused first frame at cycle 464 matches, but at cycle 5,621 ``m_axi_awvalid``
-and then ``m_axi_wvalid`` and ``m_axi_wlast`` carry X. Monitors on the netlist's
-valid, count, state and phase registers put the first X on a control register
-at cycle 5,222, in the column FIFO count of the first block coder's fetch
-(fj_t1), when that coder takes its first job. From there it reaches that
-coder's MQ side and the AXI write port. No such register of fj_sched,
-fj_cbuild, fj_mem or fj_mq was X before it. This points at a job or block
-field that is X and that the RTL's ``if`` and ``case`` absorb in simulation
-but the gates carry on. The run was stopped soon after, so the frame was not
-compared. In a one-off run, one MQ engine (``fj_engine_tb``) synthesized alone
-passed ``engine_short`` at gate level from X (``make pnr-gate
-GATE_NETLIST=<its netlist> GATE_TESTS=engine_short``).
+On the netlist of the whole block (2,513,125 cells from ``make synth``), both
+tests pass. ``reset_idle`` leaves every control output known once reset is
+released. ``top_short`` runs its 39,726 cycles at gate level and gives the
+same frames, cycles and byte counts as the four-state RTL run. The first frame
+is refused at cycle 464, the short frame (167 bytes) is written at cycle
+18,206 and the frame after the reset (231 bytes) at cycle 39,602, each byte
+for byte against the model and decoded by ffmpeg. The run took 21 minutes of
+wall time on a shared machine, after about a minute and a half to read the
+netlist, and the whole ``make pnr-gate`` with both tests took 34 minutes.
+
+An unknown value that an ``if`` or ``case`` of the RTL absorbs in simulation
+is carried on by the gates, so the four-state RTL runs do not show it by
+themselves. The bound checkers of the block coders therefore assert that the
+fetch and scan control is known, that the job fields the coder reads are known
+when it takes a job, and that every column pushed into the column FIFO is
+known, coefficients included, because their bits set the lanes' decision
+counts. ``coder_short``, ``top_short`` and ``top_lossy_short`` pass them in
+four states.
+
+In one-off runs, the coder test top (``fj_coder_tb``, six coders and their MQ
+engines, 1,022,575 cells) synthesized alone passed ``coder_short`` at gate
+level from X (``make synth SYNTH_TOP=fj_coder_tb`` with its file list less the
+checkers, then ``make pnr-gate GATE_NETLIST=<its netlist>
+GATE_TESTS=coder_short``), and so did its ``+mode=tiny`` blocks (one to sixteen
+coefficients, an all-zero block among them) on the same build. One MQ engine
+(``fj_engine_tb``) synthesized alone passed ``engine_short`` the same way.
 
 Invariants
 ----------
