@@ -18,11 +18,6 @@ Features not built
      - The specification gives no coder buffer size, so the model does not
        model ``CODER_OVERFLOW``. The top-level tests only check that no
        frame overflows.
-   * - One frame-context loader for every unit
-     - ``rtl/pkg/fj_frame_pkg.sv`` holds the frame geometry struct and its
-       loader, and fj_t2_frame uses it. fj_sched_walker, fj_rate,
-       fj_out_intake, fj_cbuild_spill_steps and fj_rdest_decide still
-       declare and load their own copies of the context words.
 
 Failing tests
 -------------
@@ -124,11 +119,11 @@ Targets and checks not met or not run
        1, earlier revision), and within 1.01 LSB at every level in
        ``dwt_unit``.
    * - isolation target
-     - Met on 5/3 frames on an earlier revision: beside a pure-noise channel
-       the other channels' mean latency changes by -3.3%, and beside a
-       held-full ring by +2.0% (limit +10%), with identical codestreams
-       (``make test-full TESTS=multi_isolation``). Not run with 9/7 frames
-       or on this revision.
+     - Met on 5/3 and 9/7 frames (a418b1c, one seed). Beside a pure-noise
+       channel the other channels' mean latency changes by +1.0% (5/3) and
+       +2.7% (9/7), and beside a held-full ring by -0.6% and +6.4% (limit
+       +10%), with identical codestreams (``make test-full
+       TESTS=multi_isolation``).
    * - timing
      - ``make synth`` of the whole design, with the units kept as modules,
        meets 575 MHz at the slow corner by 12 ps (2,513,125 cells, 647,922
@@ -143,9 +138,14 @@ Targets and checks not met or not run
        fj_rate wrapper misses by 50 ps at its slope-compare multiply. The
        coder, fj_sched and fj_mem wrappers were not run with the margin.
    * - registered unit outputs
-     - Readies at unit boundaries still carry a reset gate, so the reset
-       input reaches the next unit through one gate, and fj_mq's
-       ``sym_ready`` and ``job_ready`` into fj_t1 are combinational.
+     - The readies between fj_t1 and fj_mq and fj_sched's readies are flops
+       that reset to 0, and fj_rate's decision, keep and feedback valids come
+       straight from flops. Other readies still carry a reset gate, so the
+       reset input reaches the next unit through one gate: fj_mem's client
+       readies (through ``fj_skid``), fj_rate's frame ready and fj_sched's
+       valids. fj_t1's lane valids toward fj_mq are decoded from registers
+       through the lane FIFO's read mux. Each of these units' wrappers meets
+       the clock with the 100 ps margin all the same.
    * - on-chip memory
      - 5,558 kbit of macros against the architecture's budget of 4,534
        kbit. The coder buffers (958 against 590 kbit) and fj_t2's tables are
@@ -171,14 +171,12 @@ Targets and checks not met or not run
      - Met, with little room. ``.ci/run`` took 27.4 minutes on eight cores
        (e8b9f0c) and 85 minutes on two on an earlier revision (bbc90d5),
        which is above the 75 minutes that doc/verification.rst keeps as the
-       aim. The two-core time was not measured on the final revision. Cycle
-       limits of CI tests that catch no mutant are not yet sized to about
-       twice their need (``top_short`` has 4,000,000 against about 81,000),
-       so a hang there ends at the watchdog later than it needs to.
+       aim. The two-core time was not measured on the final revision.
    * - mutants
      - Every row is killed except M011 and M033, which are waived as
        equivalent (the two waivers the table allows). M037 left the table
-       because its line is gone (the register moved into fj_rate_fill).
+       because its line is gone (the register moved into fj_rate_fill), and
+       M045 because the MQ drain's beat now comes from a register.
 
 Runs outside CI
 ---------------
@@ -244,18 +242,13 @@ Weaknesses found by the unit designers and verifiers
        coefficients per cycle. Small blocks are slow: every block has its own
        spill and read-back burst, coder job and record, so one-sample blocks
        take about 130 cycles each at the top level. No target covers the
-       throughput of small precincts. ``make elab`` warns of reads that can
-       pass their array's end at ``fj_cbuild_spill_geometry.sv``,
-       ``fj_cbuild_spill_pack.sv`` and ``fj_cbuild_readback_walker.sv``.
+       throughput of small precincts.
    * - fj_mq, fj_t1
      - The engines take the next job only once the current job is sealed, so
        a job's coding tail is serial with the next job's first decisions. A
        dropped pass's symbols are still formed by fj_t1, because the symbol
        interface carries no drop signal back. A block with more open passes
-       than pages drops passes even when its bytes are few. The stage flags
-       of fj_mq_engine (``s1_flush_q`` to ``s4_flush_q`` and the slots beside
-       them) are not reset; they sit behind reset valid bits, and the
-       coder's routed netlist is proved equal to the RTL.
+       than pages drops passes even when its bytes are few.
    * - fj_mem
      - A client that breaks the response contract loses the beat, which only
        the bound checkers catch.
@@ -263,16 +256,13 @@ Weaknesses found by the unit designers and verifiers
      - Coded-ring space is reserved per frame, not per tile. Coders can hold
        two last jobs past their last fetch, so up to 36 blocks could want one
        of the 30 tags, and a ready block then waits at intake (``sched_unit``
-       saw at most 16 in use). With the tag table, ``fj_sched_dispatch.sv``
-       holds about 600 lines of logic, at the split guideline; the tag table
-       could stand in a module of its own.
+       saw at most 16 in use).
    * - fj_rate
-     - A trimmed frame's records are read three times, so rate control takes
-       172 to 185 cycles per block (``rate_unit``), against 116 to 125 with
-       two reads. The eight hull engines hold their points in flops, about
-       43k register bits in all, each engine under 4 kbit.
-       ``fj_rate_geometry.sv`` holds about 665 lines of logic, past the split
-       guideline. A poisoned frame reports ``CODER_OVERFLOW`` as 0, because
+     - A trimmed frame's records are read three times and the slope test is
+       12 stages deep, so rate control takes 183 to 197 cycles per block
+       (``rate_unit``), against 116 to 125 with two reads and no second cut
+       bin. The eight hull engines hold their points in flops, about 43k
+       register bits in all, each engine under 4 kbit. A poisoned frame reports ``CODER_OVERFLOW`` as 0, because
        its records are never read.
    * - fj_rdest
      - The block table (12.6 kbit) stays in flops, because both fill ports
@@ -291,10 +281,13 @@ Weaknesses found by the unit designers and verifiers
        case rests on ``coder_unit``. ffmpeg cannot check CPRL with small
        precincts at tile origins off the precinct grid, a tile with an empty
        tile-component, or 4:2:2 with an odd image x offset, so those cases
-       are checked by the model's own packet parser only. A random draw of
-       ``encoder_selftest`` outside its committed seeds gave a lossless
-       4:2:2 CPRL case with tile-parts that ffmpeg refuses ("Picture size
-       0x96 is invalid"); it was not investigated.
+       are checked by the model's own packet parser only. ffmpeg also refuses a tile
+       with an empty tile-component ("Picture size 0x96 is invalid"), which
+       the standard allows. Where ffmpeg fails on such a frame, or on a CPRL
+       frame with a tile origin off a small precinct's grid,
+       ``encoder_selftest`` leaves it to the model's parser and counts it, so
+       the model's packets for an empty tile-component are checked by that
+       parser only.
    * - fj_out
      - The next frame of a channel waits for the previous frame's completion
        before its main header is written, and meanwhile the chunk stream

@@ -814,8 +814,8 @@ cycle limit of every CI test is about twice what its longest seed needs on
 the unchanged design in Verilator, and that of every short case about twice
 what the short case needs, so a hung mutant ends within about twice the
 test's own run time on any machine. The table gives the catching tests first,
-with the needs of bbc90d5 in ``make test`` (``rate_unit``'s of e8b9f0c, with
-the third record read). The other CI tests follow, with the needs of aed436f
+with the needs of bbc90d5 in ``make test`` (``rate_unit``'s with the 12-stage
+slope test). The other CI tests follow, with the needs of aed436f
 in ``make test TESTS=<test>``.
 
 .. list-table::
@@ -868,7 +868,7 @@ in ``make test TESTS=<test>``.
      - 5,671
      - 12,000
    * - ``rate_unit``
-     - 3.23 million
+     - 3,439,635
      - 6,500,000
      - 5,451
      - 20,000

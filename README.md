@@ -85,12 +85,12 @@ with `make test-full`.
 | 9/7 coefficients at the top level, one frame of each kind | within 1 LSB (target 2) | `make test-full TESTS=top_lossy_targets` (seed 1) |
 | Slot fill from DRAM at 400-cycle latency, one and two channels | 1.94 and 3.82 coefficients per cycle | `make test TESTS=cbuild_unit` |
 | MQ engine with two or more busy passes | one decision every cycle | `make test TESTS=engine_unit` |
-| Block coder, lossless 16-plane 64x64 blocks | 99.3% of the engines' bound | `make test TESTS=coder_throughput` |
-| Block coder, top three planes and 10:1 pass mix | 95.1% and 98.3% of the bound | `make test TESTS=coder_throughput` |
-| Start of a coder's next job after the last coefficient | 2.8 cycles on average, 5 at most (bound 16) | `make test TESTS=coder_gap` |
+| Block coder, lossless 16-plane 64x64 blocks | 99.1% of the engines' bound | `make test TESTS=coder_throughput` |
+| Block coder, top three planes and 10:1 pass mix | 95.5% and 98.5% of the bound | `make test TESTS=coder_throughput` |
+| Start of a coder's next job after the last coefficient | 2.9 cycles on average, 10 at most (bound 16) | `make test TESTS=coder_gap` |
 | Dispatch shares, weights 1:1:2:2:4:4:8:8, every 256-block window | worst 2.53% off (target 5%) | `make test TESTS=sched_fairness` |
 | Coder engine cycles at the top level, same weights, every 256-block window | worst 9.53% off (target 5%), 12.74% before slots were freed at the last fetch | `make test-full TESTS=perf_fairness` |
-| Rate decision, three components, 400-cycle latency | 172 to 185 cycles per block over the three reads of a trimmed frame (116 to 125 with two reads before) | `make test TESTS=rate_unit` |
+| Rate decision, three components, 400-cycle latency | 183 to 197 cycles per block over the three reads of a trimmed frame | `make test TESTS=rate_unit` |
 | Packet builder | 11.9 to 12.0 bytes per cycle, 67 header cycles per 64x64 block | `make test TESTS=t2_unit` |
 | Output stage | 16.0 bytes per cycle | `make test TESTS=out_unit` |
 | ffmpeg against the model's reconstruction, 55 model codestreams of 9/7 frames | within 0.026 dB | `make test TESTS=top_lossy_model` |
@@ -102,7 +102,7 @@ with `make test-full`.
 | Fill at 10:1, the 29 frames of the whole test set that have more to code than their budget (model) | 97.34% on average | `make test TESTS=top_lossy_model RUN_ARGS=+figures=all` |
 | Noise tile beside a flat tile at 10:1, RTL byte-equal with the model | 98.57% fill | `make test-full TESTS=top_lossy_tiles` |
 | PSNR below the post-compression optimum at 4:1, 10:1 and 20:1, large test frames | 0.07, 0.18 and 0.11 dB on average (target 0.5) | `make test TESTS=top_lossy_model RUN_ARGS=+figures=large` |
-| Other channels' latency beside a pure-noise channel and a held-full ring | -3.3% and +2.0% (limit +10%), earlier revision | `make test-full TESTS=multi_isolation` |
+| Other channels' latency beside a pure-noise channel and a held-full ring | 5/3 frames +1.0% and -0.6%, 9/7 frames +2.7% and +6.4% (limit +10%) | `make test-full TESTS=multi_isolation` |
 | Whole design at the slow corner, 575 MHz | +12 ps worst slack, 2,513,125 cells, 647,922 registers | `make synth` |
 
 The fill and quality figures come from the model, whose codestreams the RTL
