@@ -68,6 +68,8 @@ def main():
     parser.add_argument("--top", required=True, help="source of the top level")
     parser.add_argument("--parent", help="module of the top level whose ports give the unit's types")
     parser.add_argument("--interfaces", required=True, help="folder of the interface sources")
+    parser.add_argument("--parameter", action="append", default=[], metavar="NAME=VALUE",
+                        help="parameter of the unit's instance, for a reduced size")
     parser.add_argument("-o", "--output", required=True)
     args = parser.parse_args()
 
@@ -128,7 +130,15 @@ def main():
     lines.append(",\n".join(f"    {port}" for port in ports))
     lines.append(");")
     lines += bodies
-    lines.append(f"  {args.unit} u_unit (")
+    overrides = [item.split("=", 1) for item in args.parameter]
+    if any(len(item) != 2 for item in overrides):
+        sys.exit("flat_top: a parameter is given as NAME=VALUE")
+    if overrides:
+        lines.append(f"  {args.unit} #(")
+        lines.append(",\n".join(f"      .{name}({value})" for name, value in overrides))
+        lines.append("  ) u_unit (")
+    else:
+        lines.append(f"  {args.unit} u_unit (")
     lines.append(",\n".join(f"      .{name}({name})" for name in connects))
     lines.append("  );")
     lines.append("endmodule")
