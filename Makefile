@@ -519,8 +519,8 @@ mutants:
 # and make pnr prints one line per unit. PNR_UNITS runs a subset, in the order given, smallest
 # first by default.
 
-PNR_UNITS ?= fj_mem fj_ingest fj_out fj_t2 fj_t1_coder fj_rdest fj_csr fj_mq_coder fj_sched fj_cbuild \
-  fj_dwt fj_rate
+PNR_UNITS ?= fj_mem fj_ingest fj_out fj_rate_hull fj_dwt_level fj_t2 fj_t1_coder fj_rdest fj_csr \
+  fj_mq_coder fj_sched fj_cbuild
 PNR_HOME := $(CURDIR)/pnr
 PNR_DIR := $(BUILD)/pnr
 PNR_SDC := pnr/fj_unit.sdc
@@ -531,6 +531,13 @@ PNR_SOURCE_fj_t1_coder := rtl/t1/fj_t1_coder.sv
 PNR_PARENT_fj_t1_coder := fj_t1
 PNR_SOURCE_fj_mq_coder := rtl/mq/fj_mq_coder.sv
 PNR_PARENT_fj_mq_coder := fj_mq
+# fj_dwt and fj_rate are too large for one run: we lay out the first level of the cascade,
+# which has the longest lines, and one of the eight hull engines
+PNR_SOURCE_fj_dwt_level := rtl/dwt/fj_dwt_level.sv
+PNR_TOP_fj_dwt_level := rtl/dwt/fj_dwt.sv
+PNR_PARAMETERS_fj_dwt_level := LEVEL=1 FIFO_DEPTH=Level1FifoDepth
+PNR_SOURCE_fj_rate_hull := rtl/rate/fj_rate_hull.sv
+PNR_TOP_fj_rate_hull := rtl/rate/fj_rate_hull_pool.sv
 pnr_source = $(or $(PNR_SOURCE_$(1)),rtl/$(patsubst fj_%,%,$(1))/$(1).sv)
 PNR_UNIT_DIR = $(PNR_DIR)/$(PNR_UNIT)
 PNR_WRAPPER = $(PNR_UNIT_DIR)/src/$(PNR_UNIT)_flat.sv
