@@ -520,18 +520,48 @@ Layout and gate level
 ``make pnr`` takes the block to a routed layout on ASAP7 one unit at a time,
 because the whole block (2,468,323 cells after ``make synth``) is far beyond
 what one run of the layout flow can take. The units are fj_csr, fj_mem,
-fj_sched, fj_ingest, fj_dwt, fj_cbuild, fj_rdest, fj_rate, fj_t2 and fj_out,
-and one coder of each of fj_t1 and fj_mq (``fj_t1_coder`` and
-``fj_mq_coder``), which stand for their six copies. ``pnr/flat_top.py``
-writes a top with flat ports around each unit into the build folder: an
-interface port becomes one port per signal (``ctx_rd_req_valid`` for
-``ctx_rd.req_valid``), and an array of interfaces a packed array. The top is
+fj_sched, fj_ingest, fj_cbuild, fj_rdest, fj_t2 and fj_out, one coder of each
+of fj_t1 and fj_mq (``fj_t1_coder`` and ``fj_mq_coder``), which stand for
+their six copies, and one part each of fj_dwt and fj_rate, described below.
+``pnr/flat_top.py`` writes a top with flat ports around each unit into the
+build folder: an interface port becomes one port per signal
+(``ctx_rd_req_valid`` for ``ctx_rd.req_valid``), and an array of interfaces a
+packed array. The top is
 synthesized under ``pnr/fj_unit.sdc``, then placed and routed by the stock
 OpenROAD flow scripts with ``pnr/config.mk``. The RAM wrapper maps the larger
 arrays to the platform's fakeram macros, which the flow takes as
 ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS`` with a halo of 2 um, and timing is
 signed off at the slow (WC) and fast (BC) corners. ``PNR_UNITS`` runs a
 subset, and each unit leaves its files in ``build/pnr/<unit>``.
+
+The register-file macros (``fakeregfile_*``) need one more setting. Their M4
+power straps run to within 48 nm of the pin edge, and at 96 nm wide they
+count as wide metal, which must keep 72 nm from other M4 shapes. A via
+dropped onto a pin puts its M4 enclosure inside that distance. Before the
+router's pin access, ``pnr/macro_pin_keepout.tcl`` therefore blocks M5 over
+a strip 0.1 um deep along the pin edge of each register-file macro, so the
+pins are reached on M4 from outside the macro. Without it, fj_ingest and
+fj_t2 stopped with M4 spacing faults at the pins of these macros that the
+router could not clear (fj_ingest at best 825 at 45% utilization and 455 at
+30%, fj_t2 at 3,535). ``pnr/macro_pin_release.tcl`` takes the blockages off
+after detailed routing, because they only guide the router, and a supply
+strap that crosses one would read as a short in a later check.
+
+fj_dwt (394,694 cells) and fj_rate (493,522 cells) are too large for one run
+of the flow, so we lay out one part of each. The part is set by per-unit
+variables in the Makefile (``PNR_SOURCE_<unit>``, ``PNR_TOP_<unit>`` for the
+file of its parent and ``PNR_PARAMETERS_<unit>`` for its parameters), and the
+shipped RTL and its defaults are unchanged.
+
+* ``fj_dwt_level`` is the first level of the wavelet cascade
+  (``LEVEL=1``, ``FIFO_DEPTH=Level1FifoDepth``, which is 512). It has the
+  longest lines (1,024 samples) and the deepest output FIFO. The four deeper
+  levels are the same modules with half the line length at each step and a
+  FIFO of 32 entries, and the intake, bypass and merge are not laid out.
+* ``fj_rate_hull`` is one of the eight hull engines of fj_rate. At 55,128
+  cells each, the engines make up about 440,000 of the unit's cells. The
+  frame control, histogram, fill, geometry and reader (about 53,000 cells)
+  are not laid out.
 
 The clock is 1,739 ps (575 MHz) with 50 ps of uncertainty. Every input and
 output port has a maximum delay of 520 ps (30% of the cycle) and a minimum of
@@ -610,6 +640,26 @@ any value there.
      - 0
      - 0
      - Proved
+   * - ``fj_ingest``
+     - 45,130
+     - 8,955
+     - 97.5
+     - 21.5
+     - 298.4
+     - 2.6
+     - 0
+     - 0
+     - Proved
+   * - ``fj_t2``
+     - 93,837
+     - 27,886
+     - 28.4
+     - 18.5
+     - 251.3
+     - 0.0
+     - 0
+     - 0
+     - Proved
 
 Cells count every placed instance but fillers and taps, so they include the
 clock tree and the buffers of the layout. Slack is the worst of the register
@@ -643,6 +693,16 @@ macros.
      - 8,139
      - 4,526
      - 1
+   * - ``fj_rate_hull``
+     - 55,128
+     - 11,025
+     - 7,966
+     - 29
+   * - ``fj_dwt_level``
+     - 62,960
+     - 16,798
+     - 48,209
+     - 4
    * - ``fj_t2``
      - 63,431
      - 14,781
@@ -689,18 +749,11 @@ macros.
      - 77,154
      - -22
 
-fj_ingest, with 24 ``fakeregfile_128x64`` macros, does not route. The router
-leaves metal spacing faults on M4 at fixed shapes beside the macros and stops
-when the count no longer falls: at the default utilization of 45% its best
-pass had 825 violations and it ended with 2,430 and unrouted nets, and at 30%
-(``PNR_UTILIZATION_fj_ingest=30``) its best pass had 455 and it ended with
-1,455, after which extraction refused the shorts. Both runs are recorded as
-misses, with no slack figures. fj_t2 was started but had not finished
-routing when these figures were taken. fj_csr, fj_mq_coder, fj_sched, fj_cbuild, fj_dwt and
-fj_rate were synthesized for layout but not laid out, for lack of machine
-time. fj_dwt and fj_rate, at about 400,000 and 500,000 cells, are also larger
-than a layout run of this flow was seen to take in the time, and would need a
-reduced size (fewer levels or channels), which was not tried.
+fj_ingest (12 ``fakeregfile_128x64`` macros) and fj_t2 (56
+``fakeregfile_128x64`` and 4 ``fakeregfile_32x46``) route clean at the
+default utilization of 45% with the pin keepout described above. fj_csr,
+fj_mq_coder, fj_sched and fj_cbuild were synthesized for layout but not laid
+out, for lack of machine time.
 
 ``make pnr-gate`` runs the netlist of ``make synth`` for the whole block in the
 four-state simulator, with the cell models of the ASAP7 kit (RVT), the
