@@ -44,7 +44,8 @@ SYNTH_SUMMARY = grep -E 'FLOW-04[06]' $(SYNTH_DIR)/synth.log
 # Layout flow, unit by unit (make pnr). Each unit's flat top is synthesized at the slow
 # corner without the platform's multi-bit flip-flop models, under the layout SDC, with
 # the stages that guide the equivalence check. The router runs the stock flow, and keeps the
-# latency of the ports' virtual clock at the arrival of its own tree.
+# latency of the ports' virtual clock at the arrival of its own tree. PNR_CLOCK_SKEW (ps), where
+# a unit sets it, bounds the skew of its clock tree through -max_skew of clock_tree_synthesis.
 PNR_SYNTH_LIBS = $(filter-out %_FAKE.lib,$(SYNTH_LIBS))
 PNR_SYNTH_CMD = $(GATESYN) --top $(1)_flat $(addprefix --lib ,$(PNR_SYNTH_LIBS)) --threads $(PNR_CORES) \
   --sdc $(PNR_SDC) --same-polarity $(foreach pattern,$(PNR_DONT_USE),--dont-use '$(pattern)') \
@@ -52,7 +53,8 @@ PNR_SYNTH_CMD = $(GATESYN) --top $(1)_flat $(addprefix --lib ,$(PNR_SYNTH_LIBS))
   -f rtl/fj_top.f $(3)
 PNR_FLOW_CMD = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   OPENROAD_EXE=$(shell command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) \
-  POST_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_ports.tcl
+  POST_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_ports.tcl \
+  $(if $(PNR_CLOCK_SKEW),CTS_ARGS='-max_skew $(PNR_CLOCK_SKEW)')
 
 # Equivalence of a routed unit with its text. The reference keeps the macros as boxes, so
 # they are compared at their pins, and their libraries stay out of the job. Only exit 0 is
