@@ -538,6 +538,11 @@ PNR_TOP_fj_dwt_level := rtl/dwt/fj_dwt.sv
 PNR_PARAMETERS_fj_dwt_level := LEVEL=1 FIFO_DEPTH=Level1FifoDepth
 PNR_SOURCE_fj_rate_hull := rtl/rate/fj_rate_hull.sv
 PNR_TOP_fj_rate_hull := rtl/rate/fj_rate_hull_pool.sv
+# The level's ports meet registers of the levels beside it in fj_dwt, and two of them (in_ready and
+# desc_ready) follow their inputs through logic. Timed on the virtual clock, such a path must
+# outlast the spread of the tree for hold, so the tree is held to a skew of 50 ps.
+PNR_CLOCK_SKEW_fj_dwt_level := 50
+PNR_CLOCK_SKEW = $(PNR_CLOCK_SKEW_$(PNR_UNIT))
 pnr_source = $(or $(PNR_SOURCE_$(1)),rtl/$(patsubst fj_%,%,$(1))/$(1).sv)
 PNR_UNIT_DIR = $(PNR_DIR)/$(PNR_UNIT)
 PNR_WRAPPER = $(PNR_UNIT_DIR)/src/$(PNR_UNIT)_flat.sv
