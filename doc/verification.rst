@@ -650,6 +650,16 @@ any value there.
      - 0
      - 0
      - Proved
+   * - ``fj_rate_hull``
+     - 71,975
+     - 9,375
+     - 186.2
+     - 24.2
+     - 436.5
+     - 7.2
+     - 0
+     - 0
+     - Proved
    * - ``fj_t2``
      - 93,837
      - 27,886
