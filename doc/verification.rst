@@ -694,10 +694,10 @@ macros.
      - 2,775
      - 113
    * - ``fj_ingest``
-     - 29,252
+     - 29,171
      - 7,034
-     - 7,564
-     - 9
+     - 7,561
+     - 15
    * - ``fj_out``
      - 30,522
      - 8,139
@@ -714,10 +714,10 @@ macros.
      - 48,209
      - 4
    * - ``fj_t2``
-     - 63,431
-     - 14,781
-     - 24,872
-     - 27
+     - 63,466
+     - 14,794
+     - 24,869
+     - 38
    * - ``fj_t1_coder``
      - 69,909
      - 16,355
