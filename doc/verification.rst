@@ -671,9 +671,44 @@ any value there.
      - 0
      - Proved
 
+   * - ``fj_dwt_level``
+     - 98,140
+     - 52,127
+     - 33.4
+     - 21.4
+     - 271.7
+     - -28.5
+     - 0
+     - 0
+     - Proved
+
 Cells count every placed instance but fillers and taps, so they include the
 clock tree and the buffers of the layout. Slack is the worst of the register
 and port path groups.
+
+fj_dwt_level routes clean but misses hold at the fast corner, so it fails
+``make pnr``. Two of its outputs follow inputs through logic in the column
+stage: ``in_ready`` depends on the ``line_last`` and ``has_data`` fields of
+``in_data``, and ``desc_ready`` on ``desc_valid``. On the ports' virtual clock such
+a path is launched at the earliest arrival of the tree and captured at the
+latest, over both corners, so at BC it needs well over the 80 ps that the two
+port minimum delays give, while setup at WC leaves little room for hold
+buffers. Nine register paths also miss at BC, by up to 7.2 ps, the worst
+of them into address pins of the register-file macros, whose library hold
+time is 50 ps.
+In both runs the hold repair after the clock tree stopped at its limit of
+about 16,400 inserted buffers, and the one after global routing inserted
+about 12,000 more and gave back the repair of two endpoints whose setup it
+would have broken. The first run, with the default tree, ended at
+-117.9 ps (BC) and -48.9 ps (WC) on the port group and -8.1 ps between
+registers at BC. The second, with the tree held to 50 ps of skew
+(``PNR_CLOCK_SKEW_fj_dwt_level``), met hold at WC and ended at -28.5 ps on the
+ports and -7.2 ps between registers at BC. The table gives the second run.
+Inside fj_dwt both paths start and end at registers of the unit (the input
+skid buffer and the level's descriptor queue), so they are only this tight
+at the cut. Readies
+that do not depend on the inputs would remove them, and that change to
+``fj_dwt_vert`` was not made.
 
 The synthesis step of ``make pnr`` (``make pnr-synth PNR_UNIT=<unit>``) gives
 these sizes and estimated slacks at the slow corner. The area includes the
