@@ -519,8 +519,8 @@ mutants:
 # and make pnr prints one line per unit. PNR_UNITS runs a subset, in the order given, smallest
 # first by default.
 
-PNR_UNITS ?= fj_mem fj_ingest fj_out fj_t2 fj_t1_coder fj_rdest fj_csr fj_mq_coder fj_sched fj_cbuild \
-  fj_dwt fj_rate
+PNR_UNITS ?= fj_mem fj_ingest fj_out fj_rate_hull fj_dwt_level fj_t2 fj_t1_coder fj_rdest fj_csr \
+  fj_mq_coder fj_sched fj_cbuild
 PNR_HOME := $(CURDIR)/pnr
 PNR_DIR := $(BUILD)/pnr
 PNR_SDC := pnr/fj_unit.sdc
@@ -531,6 +531,18 @@ PNR_SOURCE_fj_t1_coder := rtl/t1/fj_t1_coder.sv
 PNR_PARENT_fj_t1_coder := fj_t1
 PNR_SOURCE_fj_mq_coder := rtl/mq/fj_mq_coder.sv
 PNR_PARENT_fj_mq_coder := fj_mq
+# fj_dwt and fj_rate are too large for one run: we lay out the first level of the cascade,
+# which has the longest lines, and one of the eight hull engines
+PNR_SOURCE_fj_dwt_level := rtl/dwt/fj_dwt_level.sv
+PNR_TOP_fj_dwt_level := rtl/dwt/fj_dwt.sv
+PNR_PARAMETERS_fj_dwt_level := LEVEL=1 FIFO_DEPTH=Level1FifoDepth
+PNR_SOURCE_fj_rate_hull := rtl/rate/fj_rate_hull.sv
+PNR_TOP_fj_rate_hull := rtl/rate/fj_rate_hull_pool.sv
+# The level's ports meet registers of the levels beside it in fj_dwt, and two of them (in_ready and
+# desc_ready) follow their inputs through logic. Timed on the virtual clock, such a path must
+# outlast the spread of the tree for hold, so the tree is held to a skew of 50 ps.
+PNR_CLOCK_SKEW_fj_dwt_level := 50
+PNR_CLOCK_SKEW = $(PNR_CLOCK_SKEW_$(PNR_UNIT))
 pnr_source = $(or $(PNR_SOURCE_$(1)),rtl/$(patsubst fj_%,%,$(1))/$(1).sv)
 PNR_UNIT_DIR = $(PNR_DIR)/$(PNR_UNIT)
 PNR_WRAPPER = $(PNR_UNIT_DIR)/src/$(PNR_UNIT)_flat.sv
@@ -557,8 +569,9 @@ pnr-unit:
 pnr-synth:
 	@test -n "$(PNR_UNIT)" || { echo "pnr: PNR_UNIT is not set"; exit 1; }
 	@mkdir -p $(PNR_UNIT_DIR)/src $(PNR_UNIT_DIR)/eq/in
-	$(PYTHON) pnr/flat_top.py --unit $(PNR_UNIT) --file $(call pnr_source,$(PNR_UNIT)) --top rtl/fj_top.sv \
-	  $(addprefix --parent ,$(PNR_PARENT_$(PNR_UNIT))) --interfaces rtl/pkg -o $(PNR_WRAPPER)
+	$(PYTHON) pnr/flat_top.py --unit $(PNR_UNIT) --file $(call pnr_source,$(PNR_UNIT)) \
+	  --top $(or $(PNR_TOP_$(PNR_UNIT)),rtl/fj_top.sv) $(addprefix --parent ,$(PNR_PARENT_$(PNR_UNIT))) \
+	  $(addprefix --parameter ,$(PNR_PARAMETERS_$(PNR_UNIT))) --interfaces rtl/pkg -o $(PNR_WRAPPER)
 	$(call PNR_SYNTH_CMD,$(PNR_UNIT),$(PNR_UNIT_DIR)/eq/in,$(PNR_WRAPPER)) > $(PNR_UNIT_DIR)/synth.log 2>&1
 
 # A second call goes on from the last finished step while the netlist and SDC are unchanged
