@@ -610,6 +610,16 @@ any value there.
      - 0
      - 0
      - Proved
+   * - ``fj_csr``
+     - 144,921
+     - 20,182
+     - 135.5
+     - 28.4
+     - 340.5
+     - 2.6
+     - 0
+     - 0
+     - Proved
 
 Cells count every placed instance but fillers and taps, so they include the
 clock tree and the buffers of the layout. Slack is the worst of the register
@@ -659,25 +669,25 @@ macros.
      - 13,910
      - 6
    * - ``fj_csr``
-     - 105,095
+     - 103,725
      - 26,537
-     - 16,572
-     - 26
+     - 16,590
+     - 58
    * - ``fj_mq_coder``
-     - 122,452
-     - 28,979
-     - 24,128
-     - 57
+     - 123,073
+     - 28,989
+     - 24,172
+     - 26
    * - ``fj_sched``
-     - 151,268
-     - 28,779
-     - 22,325
-     - 38
+     - 154,084
+     - 29,341
+     - 22,739
+     - 23
    * - ``fj_cbuild``
-     - 203,439
-     - 50,875
-     - 130,528
-     - 15
+     - 207,827
+     - 52,290
+     - 131,233
+     - 2
    * - ``fj_dwt``
      - 394,694
      - 106,155
