@@ -20,6 +20,9 @@ export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(FLOW_HOME)/platforms/as
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
+# Register-file pins are reached on M4 from outside the macro
+export PRE_GLOBAL_ROUTE_TCL = $(PNR_HOME)/macro_pin_keepout.tcl
+
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY_LB_ADDON ?= 0.15
 export HOLD_SLACK_MARGIN ?= 5
