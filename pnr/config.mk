@@ -22,6 +22,7 @@ export GDS_ALLOW_EMPTY = fake.*
 
 # Register-file pins are reached on M4 from outside the macro
 export PRE_GLOBAL_ROUTE_TCL = $(PNR_HOME)/macro_pin_keepout.tcl
+export POST_DETAIL_ROUTE_TCL = $(PNR_HOME)/macro_pin_release.tcl
 
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY_LB_ADDON ?= 0.15
