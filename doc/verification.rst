@@ -620,6 +620,26 @@ any value there.
      - 0
      - 0
      - Proved
+   * - ``fj_sched``
+     - 207,149
+     - 27,337
+     - 45.9
+     - 25.0
+     - 306.4
+     - 2.4
+     - 0
+     - 0
+     - Proved
+   * - ``fj_mq_coder``
+     - 167,062
+     - 28,119
+     - 35.3
+     - 12.6
+     - 550.0
+     - -0.2
+     - 0
+     - 0
+     - Not run
 
 Cells count every placed instance but fillers and taps, so they include the
 clock tree and the buffers of the layout. Slack is the worst of the register
@@ -706,11 +726,26 @@ pass had 825 violations and it ended with 2,430 and unrouted nets, and at 30%
 (``PNR_UTILIZATION_fj_ingest=30``) its best pass had 455 and it ended with
 1,455, after which extraction refused the shorts. Both runs are recorded as
 misses, with no slack figures. fj_t2 was started but had not finished
-routing when these figures were taken. fj_csr, fj_mq_coder, fj_sched, fj_cbuild, fj_dwt and
-fj_rate were synthesized for layout but not laid out, for lack of machine
-time. fj_dwt and fj_rate, at about 400,000 and 500,000 cells, are also larger
-than a layout run of this flow was seen to take in the time, and would need a
-reduced size (fewer levels or channels), which was not tried.
+routing when these figures were taken. fj_dwt and fj_rate were synthesized
+for layout but not laid out. At about 400,000 and 500,000 cells they are
+larger than a layout run of this flow was seen to take in the time, and would
+need a reduced size (fewer levels or channels), which was not tried.
+
+fj_csr and fj_sched pass at the default settings. fj_sched holds three
+``fakeregfile_128x64`` macros and was laid out with the register-file pin
+keepout of ``pnr/macro_pin_keepout.tcl``, which blocks M5 over the pin edge
+of each such macro until detailed routing ends (``pnr/macro_pin_release.tcl``).
+
+fj_mq_coder routes with no violation and meets setup at both corners, but
+misses hold at BC by 0.2 ps, on a path from a register of its entry buffer
+into a data pin (``wd_in``) of a ``fakeram7_2048x39`` macro, which asks for
+50 ps of hold. The repairs after the clock tree and the global route keep
+5 ps of hold margin (``HOLD_SLACK_MARGIN``), and the detailed route took
+5.2 ps of it. A second run with a margin of 20 ps reached the resizer's limit
+of hold buffers (32,148 added, 9.3% more area) before every path had its
+margin, and ended at -0.4 ps of hold at BC and 3.1 ps at WC. The table gives
+the first run, whose settings are the ones kept, and neither netlist was
+taken to the equivalence proof.
 
 ``make pnr-gate`` runs the netlist of ``make synth`` for the whole block in the
 four-state simulator, with the cell models of the ASAP7 kit (RVT), the
