@@ -640,6 +640,16 @@ any value there.
      - 0
      - 0
      - Not run
+   * - ``fj_cbuild``
+     - 302,544
+     - 140,397
+     - 88.5
+     - -27.4
+     - 221.8
+     - -127.1
+     - 0
+     - 0
+     - Not run
 
 Cells count every placed instance but fillers and taps, so they include the
 clock tree and the buffers of the layout. Slack is the worst of the register
@@ -746,6 +756,21 @@ of hold buffers (32,148 added, 9.3% more area) before every path had its
 margin, and ended at -0.4 ps of hold at BC and 3.1 ps at WC. The table gives
 the first run, whose settings are the ones kept, and neither netlist was
 taken to the equivalence proof.
+
+fj_cbuild (24 ``fakeram7_2048x39``, 11 ``fakeram_256x128`` and 17
+``fakeregfile_128x64`` macros) routes with no violation and meets setup at
+both corners, but misses hold in one run. The port group misses by 127.1 ps
+at BC and 27.4 ps at WC. The worst BC path runs from the skid register of
+``coef_in_ready`` through one gate to the port. The ports' virtual clock takes
+one latency for both corners, the arrival of the WC tree (496 ps here), while
+at BC the tree reaches that register at 294 ps, so a port driven from a
+register reads short of hold at BC by about the difference. The router warns
+of this, and a mode for each corner would give each corner its own latency,
+which was not tried. The worst WC port path was not looked at. The register
+group misses hold at BC by 8.9 ps, on a path into a data pin of a
+``fakeram7_2048x39`` macro of the slot buffers, as in fj_mq_coder. There was
+no time for a second run, and the netlist was not taken to the equivalence
+proof.
 
 ``make pnr-gate`` runs the netlist of ``make synth`` for the whole block in the
 four-state simulator, with the cell models of the ASAP7 kit (RVT), the
