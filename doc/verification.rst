@@ -664,13 +664,13 @@ any value there.
      - 0
      - 0
      - Proved
-   * - ``fj_rate_hull``
-     - 71,975
-     - 9,375
-     - 186.2
-     - 24.2
-     - 436.5
-     - 7.2
+   * - ``fj_csr``
+     - 144,921
+     - 20,182
+     - 135.5
+     - 28.4
+     - 340.5
+     - 2.6
      - 0
      - 0
      - Proved
@@ -684,7 +684,26 @@ any value there.
      - 0
      - 0
      - Proved
-
+   * - ``fj_sched``
+     - 207,149
+     - 27,337
+     - 45.9
+     - 25.0
+     - 306.4
+     - 2.4
+     - 0
+     - 0
+     - Proved
+   * - ``fj_rate_hull``
+     - 71,975
+     - 9,375
+     - 186.2
+     - 24.2
+     - 436.5
+     - 7.2
+     - 0
+     - 0
+     - Proved
    * - ``fj_dwt_level``
      - 98,140
      - 52,127
@@ -695,6 +714,26 @@ any value there.
      - 0
      - 0
      - Proved
+   * - ``fj_mq_coder``
+     - 167,062
+     - 28,119
+     - 35.3
+     - 12.6
+     - 550.0
+     - -0.2
+     - 0
+     - 0
+     - Not run
+   * - ``fj_cbuild``
+     - 302,544
+     - 140,397
+     - 88.5
+     - -27.4
+     - 221.8
+     - -127.1
+     - 0
+     - 0
+     - Not run
 
 Cells count every placed instance but fillers and taps, so they include the
 clock tree and the buffers of the layout. Slack is the worst of the register
@@ -778,25 +817,25 @@ macros.
      - 13,910
      - 6
    * - ``fj_csr``
-     - 105,095
+     - 103,725
      - 26,537
-     - 16,572
-     - 26
+     - 16,590
+     - 58
    * - ``fj_mq_coder``
-     - 122,452
-     - 28,979
-     - 24,128
-     - 57
+     - 123,073
+     - 28,989
+     - 24,172
+     - 26
    * - ``fj_sched``
-     - 151,268
-     - 28,779
-     - 22,325
-     - 38
+     - 154,084
+     - 29,341
+     - 22,739
+     - 23
    * - ``fj_cbuild``
-     - 203,439
-     - 50,875
-     - 130,528
-     - 15
+     - 207,827
+     - 52,290
+     - 131,233
+     - 2
    * - ``fj_dwt``
      - 394,694
      - 106,155
@@ -832,9 +871,37 @@ were registered.
 
 fj_ingest (12 ``fakeregfile_128x64`` macros) and fj_t2 (56
 ``fakeregfile_128x64`` and 4 ``fakeregfile_32x46``) route clean at the
-default utilization of 45% with the pin keepout described above. fj_csr,
-fj_mq_coder, fj_sched and fj_cbuild were synthesized for layout but not laid
-out, for lack of machine time.
+default utilization of 45% with the pin keepout described above.
+fj_csr and fj_sched pass at the default settings. fj_sched holds three
+``fakeregfile_128x64`` macros and was laid out with the register-file pin
+keepout of ``pnr/macro_pin_keepout.tcl``, which blocks M5 over the pin edge
+of each such macro until detailed routing ends (``pnr/macro_pin_release.tcl``).
+
+fj_mq_coder routes with no violation and meets setup at both corners, but
+misses hold at BC by 0.2 ps, on a path from a register of its entry buffer
+into a data pin (``wd_in``) of a ``fakeram7_2048x39`` macro, which asks for
+50 ps of hold. The repairs after the clock tree and the global route keep
+5 ps of hold margin (``HOLD_SLACK_MARGIN``), and the detailed route took
+5.2 ps of it. A second run with a margin of 20 ps reached the resizer's limit
+of hold buffers (32,148 added, 9.3% more area) before every path had its
+margin, and ended at -0.4 ps of hold at BC and 3.1 ps at WC. The table gives
+the first run, whose settings are the ones kept, and neither netlist was
+taken to the equivalence proof.
+
+fj_cbuild (24 ``fakeram7_2048x39``, 11 ``fakeram_256x128`` and 17
+``fakeregfile_128x64`` macros) routes with no violation and meets setup at
+both corners, but misses hold in one run. The port group misses by 127.1 ps
+at BC and 27.4 ps at WC. The worst BC path runs from the skid register of
+``coef_in_ready`` through one gate to the port. The ports' virtual clock takes
+one latency for both corners, the arrival of the WC tree (496 ps here), while
+at BC the tree reaches that register at 294 ps, so a port driven from a
+register reads short of hold at BC by about the difference. The router warns
+of this, and a mode for each corner would give each corner its own latency,
+which was not tried. The worst WC port path was not looked at. The register
+group misses hold at BC by 8.9 ps, on a path into a data pin of a
+``fakeram7_2048x39`` macro of the slot buffers, as in fj_mq_coder. There was
+no time for a second run, and the netlist was not taken to the equivalence
+proof.
 
 ``make pnr-gate`` runs the netlist of ``make synth`` for the whole block in the
 four-state simulator, with the cell models of the ASAP7 kit (RVT), the
