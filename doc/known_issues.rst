@@ -48,13 +48,6 @@ Failing tests
        0.61 dB at 20:1, colorspectrum_256x160 0.51 dB at 4:1). Only
        ``top_lossy_targets`` seed 2 ran on the current rate control, and
        passed.
-   * - ``make pnr-gate`` with ``top_short``
-     - The whole block's synthesized netlist, started from X, drives X on
-       ``m_axi_awvalid``, ``m_axi_wvalid`` and ``m_axi_wlast`` at cycle 5,621
-       of the short case. The first X on a control flop is coder 0's fetch
-       column FIFO count (cycle 5,222, when the coder takes its first job).
-       The RTL passes the same case in four states, and the cause has not
-       been found. ``reset_idle`` passes on the same netlist.
 
 Targets and checks not met or not run
 -------------------------------------
@@ -125,18 +118,19 @@ Targets and checks not met or not run
        +10%), with identical codestreams (``make test-full
        TESTS=multi_isolation``).
    * - timing
-     - ``make synth`` of the whole design, with the units kept as modules,
-       meets 575 MHz at the slow corner by 12 ps (2,513,125 cells, 647,922
-       registers), with the latest path in a 9/7 lane of fj_dwt's level-1
-       column filter. That is less than the 60 to 130 ps that the figure
-       moves between runs.
-       A flat run before the reset change missed by 134 ps in fj_t1's pass
-       statistics accumulator and by 106 ps in fj_sched's coded-ring sum
-       (walker ``ring_q`` to ``coded_free_q``), which are not yet pipelined.
-       The wrappers of fj_dwt, fj_out, fj_csr, fj_t2, fj_ingest, fj_rdest and
-       fj_cbuild meet with 100 ps to spare (``SYNTH_MARGIN=100``). The
-       fj_rate wrapper misses by 50 ps at its slope-compare multiply. The
-       coder, fj_sched and fj_mem wrappers were not run with the margin.
+     - Met in synthesis. ``make synth`` of the whole design, with the units
+       kept as modules, meets 575 MHz at the slow corner by 63 ps (2,516,697
+       cells, 653,522 registers), with the latest path in an fj_sched
+       walker's admission-cost multiply. Every unit wrapper met the clock
+       with 100 ps to spare (``SYNTH_MARGIN=100``) in its last run: fj_rate,
+       fj_sched, fj_mem, fj_t1_coder and fj_mq_coder on this revision's
+       timing changes (6, 6, 8, 4 and 1 ps beyond the margin) but before the
+       frame-context loader was merged, and fj_dwt, fj_out, fj_csr, fj_t2,
+       fj_ingest, fj_rdest and fj_cbuild on earlier revisions. A met run stops
+       improving once the clock is met, so these spare figures stay small. A
+       flat run of the whole design, where fj_t1's pass statistics and
+       fj_sched's coded-ring sum missed before they were pipelined, was not
+       repeated.
    * - registered unit outputs
      - The readies between fj_t1 and fj_mq and fj_sched's readies are flops
        that reset to 0, and fj_rate's decision, keep and feedback valids come
@@ -151,15 +145,21 @@ Targets and checks not met or not run
        kbit. The coder buffers (958 against 590 kbit) and fj_t2's tables are
        over their lines (doc/architecture.rst, On-chip memory).
    * - place and route (``make pnr``)
-     - fj_out, fj_mem, fj_t1_coder and fj_rdest route with no violation and
-       no unrouted net, meet setup and hold at both corners and are proved
-       equal to their RTL. fj_ingest does not route after two attempts (M4
-       spacing faults beside its fakeregfile macros, 825 violations at best
-       at 45% utilization, 455 at 30%). fj_t2's route was stopped at 3,535
-       violations. fj_csr, fj_mq_coder, fj_sched and fj_cbuild were
-       synthesized for layout but not laid out, and fj_dwt and fj_rate
-       (about 400,000 and 500,000 cells) need a reduced size, which was not
-       tried.
+     - Nine of the twelve layout units pass: fj_mem, fj_ingest, fj_out,
+       fj_rate_hull, fj_t2, fj_t1_coder, fj_rdest, fj_csr and fj_sched route
+       with no violation and no unrouted net, meet setup and hold at WC and
+       BC and are proved equal to their RTL. fj_dwt and fj_rate are laid out
+       as parts (the first level of the cascade and one of eight hull
+       engines), and the rest of each was not laid out. fj_dwt_level misses
+       BC hold by 28.5 ps after two attempts, because its ``in_ready`` and
+       ``desc_ready`` outputs follow its inputs through logic. fj_mq_coder
+       misses BC hold by 0.2 ps after two attempts, into a data pin of a
+       RAM macro. fj_cbuild misses hold on its ports (127.1 ps at BC, 27.4
+       ps at WC) because the ports' virtual clock takes the WC tree's
+       latency at both corners, and by 8.9 ps into a RAM macro. The
+       equivalence proof was not run on the three missed units. The layouts
+       ran on the RTL of aed436f or earlier, before the frame-context,
+       timing and ready changes of this revision.
    * - formal
      - ``make formal`` passes. The scheduler's ownership task (slots and
        block tags) is a bounded check of 16 cycles, which reaches one slot
@@ -216,8 +216,9 @@ Runs outside CI
        activity monitor of ``dv/tests/perf`` has its own fj_top build and
        runs with ``make test-full``.
    * - ``make pnr`` and ``make pnr-gate``
-     - A unit's layout takes minutes to an hour, and the gate-level run of the
-       whole block's netlist takes hours in four states.
+     - A unit's layout takes minutes to an hour, the synthesis of the whole
+       block about 40 minutes, and the gate-level runs of its netlist about 10
+       minutes in four states.
 
 Weaknesses found by the unit designers and verifiers
 -----------------------------------------------------

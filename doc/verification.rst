@@ -915,15 +915,16 @@ then checks that no request or interrupt appeared. ``top_short`` runs its
 short case: a small 5/3 frame byte for byte against the model, a reset with a
 frame in flight, accesses in the first cycle after it, and the frame again.
 
-On the netlist of the whole block (2,513,125 cells from ``make synth``), both
-tests pass. ``reset_idle`` leaves every control output known once reset is
-released. ``top_short`` runs its 39,726 cycles at gate level and gives the
-same frames, cycles and byte counts as the four-state RTL run. The first frame
-is refused at cycle 464, the short frame (167 bytes) is written at cycle
-18,206 and the frame after the reset (231 bytes) at cycle 39,602, each byte
-for byte against the model and decoded by ffmpeg. The run took 21 minutes of
-wall time on a shared machine, after about a minute and a half to read the
-netlist, and the whole ``make pnr-gate`` with both tests took 34 minutes.
+On the netlist of the whole block at this revision (2,516,697 cells from
+``make synth``), both tests pass. ``reset_idle`` leaves every control output
+known once reset is released. ``top_short`` runs its 39,406 cycles at gate
+level: the first frame is refused, the short frame and the frame after the
+reset are written byte for byte against the model and decoded by ffmpeg. It
+took about 10 minutes of wall time on a shared machine. The same run on the
+netlist of aed436f (2,513,125 cells) passed in 39,726 cycles. An earlier
+netlist had driven X onto the AXI write channel in this case, and that no
+longer shows at either revision; the change that removed it was not
+singled out.
 
 An unknown value that an ``if`` or ``case`` of the RTL absorbs in simulation
 is carried on by the gates, so the four-state RTL runs do not show it by

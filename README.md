@@ -43,10 +43,12 @@ The rate and quality targets are met on the means in the model, which the
 RTL matches. The throughput target is missed with two frames per channel
 (1.643 samples per cycle, limited by the front end), and the fairness target
 is missed at the top level although the scheduler's own test meets it.
-Synthesis of the whole design meets 575 MHz by 12 ps with the units kept as
-modules, less than the spread between runs. Four of the twelve layout units
-route clean and are proved equal to their RTL, and the whole block's netlist
-fails the short top-level case at gate level.
+Synthesis of the whole design meets 575 MHz by 63 ps with the units kept as
+modules, and every unit's wrapper met it with 100 ps to spare in its last
+run. Nine of
+the twelve layout units route clean, meet setup and hold at both corners and
+are proved equal to their RTL, and three miss hold. The whole block's
+synthesized netlist passes the short top-level case at gate level.
 [doc/known_issues.rst](doc/known_issues.rst) lists every missing feature,
 failing test and missed target, and which long runs were made on which
 build.
@@ -103,7 +105,7 @@ with `make test-full`.
 | Noise tile beside a flat tile at 10:1, RTL byte-equal with the model | 98.57% fill | `make test-full TESTS=top_lossy_tiles` |
 | PSNR below the post-compression optimum at 4:1, 10:1 and 20:1, large test frames | 0.07, 0.18 and 0.11 dB on average (target 0.5) | `make test TESTS=top_lossy_model RUN_ARGS=+figures=large` |
 | Other channels' latency beside a pure-noise channel and a held-full ring | 5/3 frames +1.0% and -0.6%, 9/7 frames +2.7% and +6.4% (limit +10%) | `make test-full TESTS=multi_isolation` |
-| Whole design at the slow corner, 575 MHz | +12 ps worst slack, 2,513,125 cells, 647,922 registers | `make synth` |
+| Whole design at the slow corner, 575 MHz | +63 ps worst slack, 2,516,697 cells, 653,522 registers, 580,455 um² | `make synth` |
 
 The fill and quality figures come from the model, whose codestreams the RTL
 matched in every top-level run. [doc/known_issues.rst](doc/known_issues.rst)
@@ -116,38 +118,56 @@ kept as modules (cells include the macros).
 
 | Unit | Cells | Registers | Macros | Macro bits |
 | --- | --- | --- | --- | --- |
-| fj_csr | 92,155 | 26,465 | 4 | 32,768 |
-| fj_mem | 17,589 | 4,734 | 0 | 0 |
-| fj_ingest | 24,560 | 6,298 | 12 | 98,304 |
-| fj_dwt | 375,216 | 105,629 | 70 | 1,447,424 |
-| fj_cbuild | 176,686 | 51,807 | 52 | 2,416,640 |
-| fj_sched | 147,952 | 29,182 | 3 | 24,576 |
-| fj_rdest | 73,873 | 23,804 | 0 | 0 |
-| fj_t1 | 379,768 | 97,969 | 0 | 0 |
-| fj_mq | 638,556 | 172,318 | 12 | 958,464 |
-| fj_rate | 502,843 | 106,900 | 24 | 114,688 |
-| fj_t2 | 57,796 | 14,757 | 60 | 464,640 |
-| fj_out | 26,014 | 8,059 | 0 | 0 |
-| top glue | 117 | 0 | 0 | 0 |
-| total | 2,513,125 | 647,922 | 237 | 5,557,504 |
+| fj_csr | 92,278 | 26,465 | 4 | 32,768 |
+| fj_mem | 17,996 | 4,734 | 0 | 0 |
+| fj_ingest | 24,393 | 6,297 | 12 | 98,304 |
+| fj_dwt | 370,963 | 105,645 | 70 | 1,447,424 |
+| fj_cbuild | 176,055 | 51,807 | 52 | 2,416,640 |
+| fj_sched | 146,386 | 30,295 | 3 | 24,576 |
+| fj_rdest | 72,906 | 23,804 | 0 | 0 |
+| fj_t1 | 380,380 | 98,271 | 0 | 0 |
+| fj_mq | 643,046 | 176,188 | 12 | 958,464 |
+| fj_rate | 510,306 | 107,216 | 24 | 114,688 |
+| fj_t2 | 56,281 | 14,757 | 60 | 464,640 |
+| fj_out | 25,637 | 8,043 | 0 | 0 |
+| top glue | 70 | 0 | 0 | 0 |
+| total | 2,516,697 | 653,522 | 237 | 5,557,504 |
 
 ### Place and route
 
 `make pnr` lays out each unit on ASAP7 at 575 MHz, at the slow (WC) and fast
 (BC) corners, checks its reports and proves its routed netlist equal to the
-RTL. Four units have passed so far; the others are listed in the known
-issues. Slacks are in ps.
+RTL. fj_dwt and fj_rate are too large for one run of the flow, so the first
+level of the wavelet cascade (`fj_dwt_level`) and one of the eight hull
+engines of rate control (`fj_rate_hull`) stand for them. One coder of each of
+fj_t1 and fj_mq stands for the six. Slacks are in ps, and each row comes from
+`make pnr PNR_UNITS=<unit>`.
 
-| Unit | Cells | Area (um²) | WC setup | WC hold | BC setup | BC hold | Equivalence |
-| --- | --- | --- | --- | --- | --- | --- | --- |
-| fj_out | 44,363 | 5,718 | 109.9 | 9.9 | 351.1 | 4.5 | proved |
-| fj_mem | 30,446 | 3,667 | 260.8 | 13.9 | 425.0 | 3.8 | proved |
-| fj_t1_coder | 96,923 | 12,176 | 64.2 | 16.7 | 525.3 | 0.2 | proved |
-| fj_rdest | 131,903 | 17,352 | 219.7 | 17.0 | 373.9 | 2.5 | proved |
+| Unit | Cells | Area (um²) | WC setup | WC hold | BC setup | BC hold | Equivalence | Result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| fj_mem | 30,446 | 3,667 | 260.8 | 13.9 | 425.0 | 3.8 | proved | pass |
+| fj_ingest | 45,130 | 8,955 | 97.5 | 21.5 | 298.4 | 2.6 | proved | pass |
+| fj_out | 44,363 | 5,718 | 109.9 | 9.9 | 351.1 | 4.5 | proved | pass |
+| fj_rate_hull | 71,975 | 9,375 | 186.2 | 24.2 | 436.5 | 7.2 | proved | pass |
+| fj_t2 | 93,837 | 27,886 | 28.4 | 18.5 | 251.3 | 0.0 | proved | pass |
+| fj_t1_coder | 96,923 | 12,176 | 64.2 | 16.7 | 525.3 | 0.2 | proved | pass |
+| fj_rdest | 131,903 | 17,352 | 219.7 | 17.0 | 373.9 | 2.5 | proved | pass |
+| fj_csr | 144,921 | 20,182 | 135.5 | 28.4 | 340.5 | 2.6 | proved | pass |
+| fj_sched | 207,149 | 27,337 | 45.9 | 25.0 | 306.4 | 2.4 | proved | pass |
+| fj_dwt_level | 98,140 | 52,127 | 33.4 | 21.4 | 271.7 | -28.5 | proved | hold missed |
+| fj_mq_coder | 167,062 | 28,119 | 35.3 | 12.6 | 550.0 | -0.2 | not run | hold missed |
+| fj_cbuild | 302,544 | 140,397 | 88.5 | -27.4 | 221.8 | -127.1 | not run | hold missed |
+
+Each layout ran on the RTL of aed436f or earlier, before the frame-context,
+timing and ready changes of fj_sched, fj_t1, fj_mq, fj_rate, fj_out, fj_rdest
+and fj_cbuild in this revision.
+[doc/verification.rst](doc/verification.rst) gives each run and each miss.
 
 `make pnr-gate` runs the whole block's synthesized netlist from X in the
-four-state simulator: `reset_idle` passes with every control output known
-after reset, and the `top_short` short case fails (see the known issues).
+four-state simulator. On this revision's netlist `reset_idle` passes with
+every control output known after reset, and `top_short` runs its short case
+(39,406 cycles, a refused frame, a 5/3 frame byte-equal with the model, a
+reset with a frame in flight and the frame again) and passes.
 
 ## Building and testing
 
