@@ -537,8 +537,16 @@ The clock is 1,739 ps (575 MHz) with 50 ps of uncertainty. Every input and
 output port has a maximum delay of 520 ps (30% of the cycle) and a minimum of
 40 ps, on a virtual clock that takes the arrival of the unit's own clock tree
 as its latency, so a port is timed as if the neighbouring unit had a tree like
-this one. The reset net has no buffers until the resizer builds its tree
-during placement, so the reset port stays untimed through synthesis, the
+this one. With one mode, that latency spans both corners (the BC tree's
+earliest arrival to the WC tree's latest), so a port path is checked for hold
+at BC against the WC tree. Units listed in ``PNR_CORNER_MODE_UNITS`` of
+``pnr/config.mk`` (fj_cbuild) are timed instead in a mode for each corner,
+each read from the same SDC, and the virtual clock of each mode follows the
+tree of its own corner (``pnr/corner_modes.tcl``, sourced by every step after
+its SDC, and ``pnr/corner_modes_cts.tcl`` at the clock tree step). Every other
+unit in the table was laid out with the one mode. The reset net has no
+buffers until the resizer builds its tree during placement, so the reset port
+stays untimed through synthesis, the
 floorplan and global placement, and ``pnr/time_reset.tcl`` times it from the
 resizer on.
 
@@ -641,15 +649,15 @@ any value there.
      - 0
      - Not run
    * - ``fj_cbuild``
-     - 302,544
-     - 140,397
-     - 88.5
-     - -27.4
-     - 221.8
-     - -127.1
+     - 296,613
+     - 139,715
+     - 147.7
+     - 46.1
+     - 391.7
+     - -2.6
      - 0
      - 0
-     - Not run
+     - Not finished
 
 Cells count every placed instance but fillers and taps, so they include the
 clock tree and the buffers of the layout. Slack is the worst of the register
@@ -758,19 +766,34 @@ the first run, whose settings are the ones kept, and neither netlist was
 taken to the equivalence proof.
 
 fj_cbuild (24 ``fakeram7_2048x39``, 11 ``fakeram_256x128`` and 17
-``fakeregfile_128x64`` macros) routes with no violation and meets setup at
-both corners, but misses hold in one run. The port group misses by 127.1 ps
-at BC and 27.4 ps at WC. The worst BC path runs from the skid register of
-``coef_in_ready`` through one gate to the port. The ports' virtual clock takes
-one latency for both corners, the arrival of the WC tree (496 ps here), while
-at BC the tree reaches that register at 294 ps, so a port driven from a
-register reads short of hold at BC by about the difference. The router warns
-of this, and a mode for each corner would give each corner its own latency,
-which was not tried. The worst WC port path was not looked at. The register
-group misses hold at BC by 8.9 ps, on a path into a data pin of a
-``fakeram7_2048x39`` macro of the slot buffers, as in fj_mq_coder. There was
-no time for a second run, and the netlist was not taken to the equivalence
-proof.
+``fakeregfile_128x64`` macros) was laid out twice. The first run, with one
+mode, routed with no violation and met setup at both corners (302,544 cells,
+88.5 ps at WC and 221.8 ps at BC), but missed hold. The port group missed by
+127.1 ps at BC and 27.4 ps at WC. The worst BC path ran from the skid register
+of ``coef_in_ready`` through one gate to the port. The virtual clock took one
+latency for both corners, the arrival of the WC tree (496 ps), while at BC
+the tree reached that register at 294 ps, so a port driven from a register read short
+of hold at BC by about the difference. The register group missed hold at BC by
+8.9 ps, on a path into a data pin of a ``fakeram7_2048x39`` macro of the slot
+buffers. That netlist was not taken to the equivalence proof.
+
+The second run, which the table gives, times the ports in a mode for each
+corner. After the clock tree the WC mode's virtual clock takes 452 to 568 ps
+and the BC mode's 280 to 355 ps. It was started from the placement of the
+first run (``make pnr-layout pnr-check pnr-eq PNR_UNIT=fj_cbuild``, once the
+results of the clock tree step and later steps had been removed), because before the tree both modes
+and the one mode give the ports the same zero latency, so the floorplan and
+placement are the same under both settings. The synthesis netlist and SDC are
+those of the first run. The port group now meets hold with 65.8 ps at WC and
+27.5 ps at BC. The unit still fails ``pnr-check``, because the register group
+misses hold at BC by 2.6 ps, on a path from ``r_data_q`` of the readback fetch
+into a data pin (``wdata_in``) of a ``fakeregfile_128x64`` macro, which asks
+for 50 ps of hold. The repair after the global route ended with every
+path at its 5 ps margin (the worst into the same macro), and after the
+detailed route this path reads 7.6 ps less, as in fj_mq_coder. The hold
+repair after the clock tree again reached the resizer's limit of hold
+buffers (52,144). The equivalence proof of the routed netlist was started
+but had not finished when these figures were taken.
 
 ``make pnr-gate`` runs the netlist of ``make synth`` for the whole block in the
 four-state simulator, with the cell models of the ASAP7 kit (RVT), the
