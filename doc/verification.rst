@@ -793,11 +793,10 @@ path at its 5 ps margin (the worst into the same macro), and after the
 detailed route this path reads 7.6 ps less, as in fj_mq_coder. The hold
 repair after the clock tree again reached the resizer's limit of hold
 buffers (52,144). The equivalence proof of the routed netlist ended without
-an answer after about 13 minutes, which fails: it paired no register of the
-two netlists for 3,518 registers, and asked for the reset to be named. The
-resizer rebuilt 740 cones of logic after the clock tree, one of them through
-the reset gate of a register, which is the kind of change that makes registers
-harder to pair. Neither was looked into further.
+an answer after about 13 minutes, which fails. It found no partner for 3,518
+registers and asked for the reset to be named. The resizer rebuilt 740 cones
+of logic after the clock tree, one of them through the reset gate of a
+register, and such changes make registers harder to pair.
 
 ``make pnr-gate`` runs the netlist of ``make synth`` for the whole block in the
 four-state simulator, with the cell models of the ASAP7 kit (RVT), the
