@@ -40,14 +40,17 @@ Failing tests
        engines held two jobs, which its monitor cannot give to a channel. See
        the fairness target below.
    * - ``top_lossy_targets``, ``top_lossy_figures`` (outside CI)
-     - Both check each frame rather than the mean. The model puts the fill at
-       10:1 of seeds 1, 5, 6, 7 and 8 below 97% on their own frame (96.42,
-       96.92, 96.88, 95.45 and 96.86%), and the PSNR of seeds 4, 6 and 8
-       more than 0.5 dB below the optimum on one frame each
+     - Both check each frame rather than the mean. On this revision's RTL
+       ``top_lossy_targets`` seeds 2, 3 and 4 pass, and seeds 1, 5, 6, 7 and
+       8 fail only on the fill at 10:1 of their own frame (96.42, 96.92,
+       96.88, 95.45 and 96.86%), the figures that the model gives, with every
+       codestream byte-equal with the model. The mean over the eight frames
+       is 97.09%. The model puts the PSNR of ``top_lossy_figures`` seeds 4, 6
+       and 8 more than 0.5 dB below the optimum on one frame each
        (testsrc_512x288_gray8 1.11 dB at 10:1, zoneplate_512x288_gray12
-       0.61 dB at 20:1, colorspectrum_256x160 0.51 dB at 4:1). Only
-       ``top_lossy_targets`` seed 2 ran on the current rate control, and
-       passed.
+       0.61 dB at 20:1, colorspectrum_256x160 0.51 dB at 4:1).
+       ``top_lossy_figures`` itself has not run to its end on the RTL with
+       the second cut bin, because its eight seeds take about 7 CPU hours.
 
 Targets and checks not met or not run
 -------------------------------------
@@ -154,10 +157,11 @@ Targets and checks not met or not run
        BC hold by 28.5 ps after two attempts, because its ``in_ready`` and
        ``desc_ready`` outputs follow its inputs through logic. fj_mq_coder
        misses BC hold by 0.2 ps after two attempts, into a data pin of a
-       RAM macro. fj_cbuild misses hold on its ports (127.1 ps at BC, 27.4
-       ps at WC) because the ports' virtual clock takes the WC tree's
-       latency at both corners, and by 8.9 ps into a RAM macro. The
-       equivalence proof was not run on the three missed units. The layouts
+       RAM macro. fj_cbuild misses BC hold by 2.6 ps after two attempts,
+       into a data pin of a register-file macro; its second attempt timed
+       the ports in a mode for each corner, which cleared the port misses of
+       the first (127.1 ps at BC), and its equivalence proof ended without
+       an answer. The proof was not run on fj_mq_coder. The layouts
        ran on the RTL of aed436f or earlier, before the frame-context,
        timing and ready changes of this revision.
    * - formal
@@ -201,16 +205,17 @@ Runs outside CI
        ``top_lossy_short``, ``multi_short``, ``top_blockpath_small``,
        ``reset_idle`` and the model tests.
    * - long runs made on this revision
-     - On the merged design with the second cut bin: ``top_lossy_tiles`` and
-       ``top_lossy_targets`` seed 2 passed. With slots freed at the last
-       fetch: ``multi_small_blocks`` seeds 1 and 2 passed and
-       ``perf_lossy4`` gave the figure above. On the merged design:
-       ``perf_fairness`` gave the figure above. ``multi_sample_blocks`` passed
-       on 6d790af. Not run on this revision: ``top_lossless``,
-       ``top_lossy``, ``top_corners``, ``top_trim``, ``top_blockpath``,
-       ``top_lossy_targets`` seeds 1 and 3 to 8, ``top_lossy_figures``,
-       ``multi_mixed``, ``multi_drops``, ``multi_parts``,
-       ``multi_features`` and ``multi_isolation``.
+     - On this revision's RTL: ``top_lossy_targets`` seeds 1 to 8 (as
+       above), ``top_lossy_tiles``, ``top_lossy`` seeds 2 to 6,
+       ``top_blockpath`` seed 2 and ``multi_mixed`` RUNLOSSY. On aed436f,
+       with the same rate control before its retiming: ``top_lossless``
+       seeds 1 to 6 passed. With the 9/7 runs added, ``multi_isolation``
+       passed on aed436f's RTL. ``perf_lossy4``, ``perf_fairness`` and
+       ``multi_small_blocks`` ran on earlier revisions, and
+       ``multi_sample_blocks`` on 6d790af. Not run on this revision:
+       ``top_lossy_figures``, ``top_lossless``, ``top_corners``,
+       ``top_trim``, ``multi_drops``, ``multi_parts``, ``multi_features``,
+       the ``perf_*`` measurements and the other seeds of ``top_blockpath``.
    * - measurement runs
      - Throughput and fairness tests run on one seed, in Verilator only. The
        activity monitor of ``dv/tests/perf`` has its own fj_top build and

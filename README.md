@@ -156,7 +156,7 @@ fj_t1 and fj_mq stands for the six. Slacks are in ps, and each row comes from
 | fj_sched | 207,149 | 27,337 | 45.9 | 25.0 | 306.4 | 2.4 | proved | pass |
 | fj_dwt_level | 98,140 | 52,127 | 33.4 | 21.4 | 271.7 | -28.5 | proved | hold missed |
 | fj_mq_coder | 167,062 | 28,119 | 35.3 | 12.6 | 550.0 | -0.2 | not run | hold missed |
-| fj_cbuild | 302,544 | 140,397 | 88.5 | -27.4 | 221.8 | -127.1 | not run | hold missed |
+| fj_cbuild | 296,613 | 139,715 | 147.7 | 46.1 | 391.7 | -2.6 | no answer | hold missed |
 
 Each layout ran on the RTL of aed436f or earlier, before the frame-context,
 timing and ready changes of fj_sched, fj_t1, fj_mq, fj_rate, fj_out, fj_rdest
