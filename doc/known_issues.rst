@@ -207,7 +207,7 @@ Runs outside CI
    * - long runs made on this revision
      - On this revision's RTL: ``top_lossy_targets`` seeds 1 to 8 (as
        above), ``top_lossy_tiles``, ``top_lossy`` seeds 2 to 6,
-       ``top_blockpath`` seed 2 and ``multi_mixed`` RUNLOSSY. On aed436f,
+       ``top_blockpath`` seed 2 and ``multi_mixed``, which passed. On aed436f,
        with the same rate control before its retiming: ``top_lossless``
        seeds 1 to 6 passed. With the 9/7 runs added, ``multi_isolation``
        passed on aed436f's RTL. ``perf_lossy4``, ``perf_fairness`` and

@@ -102,6 +102,7 @@ with `make test-full`.
 | Fill at 10:1 after the threshold settles, small test frames (model) | 97.09% on average (target 97%) | `make test TESTS=top_lossy_model RUN_ARGS=+figures=1` |
 | Fill at 10:1, 352x288 and 512x288 test frames (model) | 98.81% on average | `make test TESTS=top_lossy_model RUN_ARGS=+figures=large` |
 | Fill at 10:1, the 29 frames of the whole test set that have more to code than their budget (model) | 97.34% on average | `make test TESTS=top_lossy_model RUN_ARGS=+figures=all` |
+| Fill at 10:1 after the threshold settles, the eight small test frames of the figures (RTL, byte-equal with the model) | 97.09% on average, 95.45 to 98.86% per frame | `make test-full TESTS=top_lossy_targets` |
 | Noise tile beside a flat tile at 10:1, RTL byte-equal with the model | 98.57% fill | `make test-full TESTS=top_lossy_tiles` |
 | PSNR below the post-compression optimum at 4:1, 10:1 and 20:1, large test frames | 0.07, 0.18 and 0.11 dB on average (target 0.5) | `make test TESTS=top_lossy_model RUN_ARGS=+figures=large` |
 | Other channels' latency beside a pure-noise channel and a held-full ring | 5/3 frames +1.0% and -0.6%, 9/7 frames +2.7% and +6.4% (limit +10%) | `make test-full TESTS=multi_isolation` |
