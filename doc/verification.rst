@@ -796,7 +796,9 @@ buffers (52,144). The equivalence proof of the routed netlist ended without
 an answer after about 13 minutes, which fails. It found no partner for 3,518
 registers and asked for the reset to be named. The resizer rebuilt 740 cones
 of logic after the clock tree, one of them through the reset gate of a
-register, and such changes make registers harder to pair.
+register, and such changes make registers harder to pair. A trial of the
+proof outside ``make pnr``, with the reset named and held low for two cycles,
+ran out of a 20-minute budget without an answer.
 
 ``make pnr-gate`` runs the netlist of ``make synth`` for the whole block in the
 four-state simulator, with the cell models of the ASAP7 kit (RVT), the
