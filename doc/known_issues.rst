@@ -49,8 +49,11 @@ Failing tests
        and 8 more than 0.5 dB below the optimum on one frame each
        (testsrc_512x288_gray8 1.11 dB at 10:1, zoneplate_512x288_gray12
        0.61 dB at 20:1, colorspectrum_256x160 0.51 dB at 4:1).
-       ``top_lossy_figures`` itself has not run to its end on the RTL with
-       the second cut bin, because its eight seeds take about 7 CPU hours.
+       On this revision's RTL ``top_lossy_figures`` seeds 5 and 7 pass, and
+       seeds 4 and 8 fail only on those frames (1.110 dB at 10:1 and 0.512
+       dB at 4:1), with every codestream byte-equal with the model. Seeds 1,
+       2, 3 and 6 take about an hour of CPU each and had not finished when
+       this list was written.
 
 Targets and checks not met or not run
 -------------------------------------
@@ -207,13 +210,14 @@ Runs outside CI
    * - long runs made on this revision
      - On this revision's RTL: ``top_lossy_targets`` seeds 1 to 8 (as
        above), ``top_lossy_tiles``, ``top_lossy`` seeds 2 to 6,
-       ``top_blockpath`` seed 2 and ``multi_mixed``, which passed. On aed436f,
+       ``top_blockpath`` seed 2 and ``multi_mixed``, which passed, and
+       ``top_lossy_figures`` seeds 4, 5, 7 and 8 (as above). On aed436f,
        with the same rate control before its retiming: ``top_lossless``
        seeds 1 to 6 passed. With the 9/7 runs added, ``multi_isolation``
        passed on aed436f's RTL. ``perf_lossy4``, ``perf_fairness`` and
        ``multi_small_blocks`` ran on earlier revisions, and
        ``multi_sample_blocks`` on 6d790af. Not run on this revision:
-       ``top_lossy_figures``, ``top_lossless``, ``top_corners``,
+       ``top_lossy_figures`` seeds 1, 2, 3 and 6, ``top_lossless``, ``top_corners``,
        ``top_trim``, ``multi_drops``, ``multi_parts``, ``multi_features``,
        the ``perf_*`` measurements and the other seeds of ``top_blockpath``.
    * - measurement runs
