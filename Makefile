@@ -572,7 +572,8 @@ pnr-synth:
 	$(PYTHON) pnr/flat_top.py --unit $(PNR_UNIT) --file $(call pnr_source,$(PNR_UNIT)) \
 	  --top $(or $(PNR_TOP_$(PNR_UNIT)),rtl/fj_top.sv) $(addprefix --parent ,$(PNR_PARENT_$(PNR_UNIT))) \
 	  $(addprefix --parameter ,$(PNR_PARAMETERS_$(PNR_UNIT))) --interfaces rtl/pkg -o $(PNR_WRAPPER)
-	$(call PNR_SYNTH_CMD,$(PNR_UNIT),$(PNR_UNIT_DIR)/eq/in,$(PNR_WRAPPER)) > $(PNR_UNIT_DIR)/synth.log 2>&1
+	DESIGN_NAME=$(PNR_UNIT)_flat $(call PNR_SYNTH_CMD,$(PNR_UNIT),$(PNR_UNIT_DIR)/eq/in,$(PNR_WRAPPER)) \
+	  > $(PNR_UNIT_DIR)/synth.log 2>&1
 
 # A second call goes on from the last finished step while the netlist and SDC are unchanged
 pnr-layout:

@@ -32,13 +32,10 @@ export HOLD_SLACK_MARGIN ?= 5
 export PRE_RESIZE_TCL = $(PNR_HOME)/time_reset.tcl
 export PRE_DETAIL_PLACE_TCL = $(PNR_HOME)/time_reset.tcl
 export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(PNR_HOME)/time_reset.tcl
-export PRE_CTS_TCL = $(PNR_HOME)/time_reset.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_HOME)/report.tcl
 
-# Units whose ports are timed in a mode for each corner, so that each corner's virtual
-# clock follows that corner's own tree
-PNR_CORNER_MODE_UNITS = fj_cbuild
-ifneq ($(filter $(PNR_UNIT),$(PNR_CORNER_MODE_UNITS)),)
+# Ports in a mode for each corner, so that each corner's virtual clock follows that corner's
+# own tree. With one mode the fast corner is timed against the slow tree, and the port hold
+# budget means nothing there.
 export LAYER_PARASITICS_FILE = $(PNR_HOME)/corner_modes.tcl
 export PRE_CTS_TCL = $(PNR_HOME)/corner_modes_cts.tcl
-endif
