@@ -26,7 +26,13 @@ export POST_DETAIL_ROUTE_TCL = $(PNR_HOME)/macro_pin_release.tcl
 
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY_LB_ADDON ?= 0.15
-export HOLD_SLACK_MARGIN ?= 5
+
+# Hold margin of the repairs (ps), 5 unless the unit has its own. The detailed route took
+# 5.2 ps (fj_mq_coder) and 7.6 ps (fj_cbuild) of hold from paths into macro data pins that
+# the repairs had left at 5 ps.
+PNR_HOLD_MARGIN_fj_mq_coder = 10
+PNR_HOLD_MARGIN_fj_cbuild = 10
+export HOLD_SLACK_MARGIN ?= $(or $(PNR_HOLD_MARGIN_$(PNR_UNIT)),5)
 
 # The reset port is timed from the resizer on
 export PRE_RESIZE_TCL = $(PNR_HOME)/time_reset.tcl
