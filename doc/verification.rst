@@ -577,22 +577,110 @@ shipped RTL and its defaults are unchanged.
   frame control, histogram, fill, geometry and reader (about 53,000 cells)
   are not laid out.
 
-The clock is 1,739 ps (575 MHz) with 50 ps of uncertainty. Every input and
-output port has a maximum delay of 520 ps (30% of the cycle) and a minimum of
-40 ps, on a virtual clock that takes the arrival of the unit's own clock tree
-as its latency, so a port is timed as if the neighbouring unit had a tree like
-this one. With one mode, that latency spans both corners (the BC tree's
-earliest arrival to the WC tree's latest), so a port path is checked for hold
-at BC against the WC tree. Units listed in ``PNR_CORNER_MODE_UNITS`` of
-``pnr/config.mk`` (fj_cbuild) are timed instead in a mode for each corner,
-each read from the same SDC, and the virtual clock of each mode follows the
-tree of its own corner (``pnr/corner_modes.tcl``, sourced by every step after
-its SDC, and ``pnr/corner_modes_cts.tcl`` at the clock tree step). Every other
-unit in the table was laid out with the one mode. The reset net has no
-buffers until the resizer builds its tree during placement, so the reset port
-stays untimed through synthesis, the
+The clock is 1,739 ps (575 MHz) with 50 ps of uncertainty. The ports of a
+unit are timed against budgets in ``pnr/fj_unit.sdc``, on a virtual clock. A
+path between two units starts at a register of one, runs through its output
+logic and the other's input logic, and ends at a register of the other, so
+its two parts must fit together in the cycle less the uncertainty, 1,689 ps.
+An output with a maximum delay ``out_max`` leaves the launching unit
+``1689 - out_max`` ps of logic, and an input with ``in_max`` leaves the
+capturing unit ``1689 - in_max`` ps, less the setup time of its register. The
+two parts of a boundary therefore fit when ``out_max + in_max`` is at least
+1,689 ps. We split the cycle in half, so every port has a maximum delay of
+845 ps, whatever drives it and whether or not it is registered. For hold, an
+output guarantees a launching part of at least ``50 - out_min`` ps and an
+input a capturing part of at least ``50 - in_min`` ps plus the hold time of
+its register, so the two minimum delays may add up to at most the
+uncertainty. Every port has a minimum delay of 25 ps.
+
+A few ports depart from the half split, each for the reason in the table. A
+path from an input through logic to an output of the same unit (a ready that
+depends on the data beside it, for example) has nothing left under the half
+split, because both of its ends take half a cycle. Where the input of such a
+path is driven straight from a register in the neighbour, we give the input
+only the clock to output and the wire, and the unit keeps the rest for its
+logic. The three parts of such a path still add up to one cycle, because each
+of its two boundaries does.
+
+.. list-table:: Port budgets (``pnr/fj_unit.sdc``)
+   :header-rows: 1
+   :widths: 30 12 12 46
+
+   * - Ports
+     - Maximum delay (ps)
+     - Minimum delay (ps)
+     - Reason
+   * - Every input and output
+     - 845
+     - 25
+     - Half of the cycle less the uncertainty, and half of the uncertainty
+   * - ``rst_n``
+     - 600
+     - 25
+     - The block's own input delay of 520 ps, and 80 ps of wire to the unit
+   * - fj_cbuild ``tile_in_data``
+     - 300
+     - 25
+     - Driven by the output skid register of fj_dwt, and feeds
+       ``tile_in_ready``
+   * - fj_dwt_level ``desc``, ``desc_valid`` and ``in_data``
+     - 300
+     - 25
+     - Driven by the level's descriptor queue and the input beat skid of
+       fj_dwt, and feed ``in_ready`` and ``desc_ready``
+   * - fj_rate_hull ``hist_mode``
+     - 400
+     - 25
+     - A decode of the frame state register of fj_rate, wired to all eight
+       engines, and feeds ``walk_done``
+   * - fj_mq_coder ``wr_req_valid`` (output)
+     - 1,389
+     - 25
+     - Leaves a register, so the coder keeps 300 ps for it
+   * - fj_mq_coder ``wr_req_ready``
+     - 745
+     - 25
+     - The round robin of fj_mq's write arbiter over the registered requests
+       of the six coders, which has 445 ps
+
+The virtual clock takes the arrival of the unit's own clock tree as its
+latency, so a port is timed as if the neighbour's registers saw a tree like
+this one. Every unit is timed in a mode for each corner, each read from the
+same SDC, and the virtual clock of each mode follows the tree of its own
+corner (``pnr/corner_modes.tcl``, sourced by every step after its SDC, and
+``pnr/corner_modes_cts.tcl`` at the clock tree step). With one mode, the
+virtual clock takes the latency of the WC tree at BC as well, and a port
+driven from a register then reads short of hold at BC by the spread of the
+two trees. The reset net has no buffers until the resizer builds its tree
+during placement, so the reset port stays untimed through synthesis, the
 floorplan and global placement, and ``pnr/time_reset.tcl`` times it from the
 resizer on.
+
+Every path of the block lies inside one unit or crosses unit boundaries. A
+path inside a unit is timed by that unit's layout. A path that crosses
+boundaries is cut at each port, and every part is timed by a layout against
+the budgets, which add up to the cycle at each boundary. So when every unit
+meets setup and hold at both corners, every path of the block does too,
+provided that three things hold:
+
+* The top matches the clock insertion delay of every unit at both corners,
+  to within the uncertainty, so that neighbours see the same edge.
+* The units abut with their pins facing, because the budgets leave no time
+  for a wire between two ports.
+* The parts that are not laid out meet the same budgets: fj_dwt's intake,
+  bypass and merge, fj_rate's frame control and fj_mq's write arbiter, which
+  drive or take the ports in the table above. Only the synthesis of the
+  whole design (``make synth``) times them, at the slow corner. The deeper
+  levels of fj_dwt are the laid-out module with shorter lines, and the other
+  hull engines of fj_rate are copies of the laid-out one.
+
+Three units have settings of their own. fj_dwt_level holds its tree to 50 ps
+of skew (``PNR_CLOCK_SKEW_fj_dwt_level`` in the Makefile), because a path from
+an input through logic to an output must outlast the spread of the tree for
+hold. The repairs keep a hold margin of 5 ps (``HOLD_SLACK_MARGIN``), and
+10 ps in fj_mq_coder and fj_cbuild (``PNR_HOLD_MARGIN_<unit>`` in
+``pnr/config.mk``), whose paths into macro data pins lost 5.2 and 7.6 ps of
+hold in the detailed route of their earlier layouts.
 
 A unit passes when every signal net is routed, the router leaves no
 violation, no path group has negative setup or hold slack at either corner,
@@ -608,11 +696,12 @@ or a run out of its time budget fails. Where the RTL leaves a value
 undefined (a read past the end of a memory), the proof lets the netlist take
 any value there.
 
-.. list-table:: Routed units (``make pnr``)
+.. list-table:: Routed units (``make pnr PNR_UNITS=<unit>``)
    :header-rows: 1
-   :widths: 16 10 10 10 10 10 10 8 8 8
+   :widths: 14 8 9 9 8 8 8 8 7 7 14
 
    * - Unit
+     - RTL
      - Cells
      - Area (um²)
      - WC setup (ps)
@@ -622,154 +711,22 @@ any value there.
      - Router violations
      - Unrouted nets
      - Equivalence
-   * - ``fj_out``
-     - 44,363
-     - 5,718
-     - 109.9
-     - 9.9
-     - 351.1
-     - 4.5
-     - 0
-     - 0
-     - Proved
    * - ``fj_mem``
-     - 30,446
-     - 3,667
-     - 260.8
-     - 13.9
-     - 425.0
-     - 3.8
+     - 76a2fc7
+     - 28,213
+     - 3,490
+     - 95.8
+     - 48.5
+     - 164.2
+     - 3.7
      - 0
      - 0
      - Proved
-   * - ``fj_t1_coder``
-     - 96,923
-     - 12,176
-     - 64.2
-     - 16.7
-     - 525.3
-     - 0.2
-     - 0
-     - 0
-     - Proved
-   * - ``fj_rdest``
-     - 131,903
-     - 17,352
-     - 219.7
-     - 17.0
-     - 373.9
-     - 2.5
-     - 0
-     - 0
-     - Proved
-   * - ``fj_ingest``
-     - 45,130
-     - 8,955
-     - 97.5
-     - 21.5
-     - 298.4
-     - 2.6
-     - 0
-     - 0
-     - Proved
-   * - ``fj_csr``
-     - 144,921
-     - 20,182
-     - 135.5
-     - 28.4
-     - 340.5
-     - 2.6
-     - 0
-     - 0
-     - Proved
-   * - ``fj_t2``
-     - 93,837
-     - 27,886
-     - 28.4
-     - 18.5
-     - 251.3
-     - 0.0
-     - 0
-     - 0
-     - Proved
-   * - ``fj_sched``
-     - 207,149
-     - 27,337
-     - 45.9
-     - 25.0
-     - 306.4
-     - 2.4
-     - 0
-     - 0
-     - Proved
-   * - ``fj_rate_hull``
-     - 71,975
-     - 9,375
-     - 186.2
-     - 24.2
-     - 436.5
-     - 7.2
-     - 0
-     - 0
-     - Proved
-   * - ``fj_dwt_level``
-     - 98,140
-     - 52,127
-     - 33.4
-     - 21.4
-     - 271.7
-     - -28.5
-     - 0
-     - 0
-     - Proved
-   * - ``fj_mq_coder``
-     - 167,062
-     - 28,119
-     - 35.3
-     - 12.6
-     - 550.0
-     - -0.2
-     - 0
-     - 0
-     - Not run
-   * - ``fj_cbuild``
-     - 296,613
-     - 139,715
-     - 147.7
-     - 46.1
-     - 391.7
-     - -2.6
-     - 0
-     - 0
-     - No proof
 
 Cells count every placed instance but fillers and taps, so they include the
 clock tree and the buffers of the layout. Slack is the worst of the register
-and port path groups.
-
-fj_dwt_level routes clean but misses hold at the fast corner, so it fails
-``make pnr``. Two of its outputs follow inputs through logic in the column
-stage: ``in_ready`` depends on the ``line_last`` and ``has_data`` fields of
-``in_data``, and ``desc_ready`` on ``desc_valid``. On the ports' virtual clock such
-a path is launched at the earliest arrival of the tree and captured at the
-latest, over both corners, so at BC it needs well over the 80 ps that the two
-port minimum delays give, while setup at WC leaves little room for hold
-buffers. Nine register paths also miss at BC, by up to 7.2 ps, the worst
-of them into address pins of the register-file macros, whose library hold
-time is 50 ps.
-In both runs the hold repair after the clock tree stopped at its limit of
-about 16,400 inserted buffers, and the one after global routing inserted
-about 12,000 more and gave back the repair of two endpoints whose setup it
-would have broken. The first run, with the default tree, ended at
--117.9 ps (BC) and -48.9 ps (WC) on the port group and -8.1 ps between
-registers at BC. The second, with the tree held to 50 ps of skew
-(``PNR_CLOCK_SKEW_fj_dwt_level``), met hold at WC and ended at -28.5 ps on the
-ports and -7.2 ps between registers at BC. The table gives the second run.
-Inside fj_dwt both paths start and end at registers of the unit (the input
-skid buffer and the level's descriptor queue), so they are only this tight
-at the cut. Readies
-that do not depend on the inputs would remove them, and that change to
-``fj_dwt_vert`` was not made.
+and port path groups. The RTL column names the commit whose RTL the unit ran
+on. Units not in the table have not yet been laid out under these budgets.
 
 The synthesis step of ``make pnr`` (``make pnr-synth PNR_UNIT=<unit>``) gives
 these sizes and estimated slacks at the slow corner. The area includes the
