@@ -722,6 +722,17 @@ any value there.
      - 0
      - 0
      - Proved
+   * - ``fj_rate_hull``
+     - 76a2fc7
+     - 71,840
+     - 9,420
+     - 149.1
+     - 55.4
+     - 379.2
+     - 5.5
+     - 0
+     - 0
+     - Proved
 
 Cells count every placed instance but fillers and taps, so they include the
 clock tree and the buffers of the layout. Slack is the worst of the register
