@@ -733,6 +733,28 @@ any value there.
      - 0
      - 0
      - Proved
+   * - ``fj_t1_coder``
+     - 76a2fc7
+     - 92,746
+     - 12,153
+     - 262.1
+     - 41.3
+     - 557.9
+     - 3.8
+     - 0
+     - 0
+     - Proved
+   * - ``fj_rdest``
+     - 76a2fc7
+     - 126,571
+     - 17,010
+     - 120.5
+     - 35.6
+     - 169.5
+     - 2.9
+     - 0
+     - 0
+     - Proved
 
 Cells count every placed instance but fillers and taps, so they include the
 clock tree and the buffers of the layout. Slack is the worst of the register
