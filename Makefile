@@ -542,6 +542,11 @@ PNR_TOP_fj_rate_hull := rtl/rate/fj_rate_hull_pool.sv
 # desc_ready) follow their inputs through logic. Timed on the virtual clock, such a path must
 # outlast the spread of the tree for hold, so the tree is held to a skew of 50 ps.
 PNR_CLOCK_SKEW_fj_dwt_level := 50
+# The virtual clock of the ports spans the whole tree, so every port path pays its spread.
+# fj_t2 and fj_cbuild lost 124 and 92 ps of setup to it on their default trees, so their
+# trees are held to 50 ps as well.
+PNR_CLOCK_SKEW_fj_t2 := 50
+PNR_CLOCK_SKEW_fj_cbuild := 50
 PNR_CLOCK_SKEW = $(PNR_CLOCK_SKEW_$(PNR_UNIT))
 pnr_source = $(or $(PNR_SOURCE_$(1)),rtl/$(patsubst fj_%,%,$(1))/$(1).sv)
 PNR_UNIT_DIR = $(PNR_DIR)/$(PNR_UNIT)
