@@ -755,6 +755,17 @@ any value there.
      - 0
      - 0
      - Proved
+   * - ``fj_mq_coder``
+     - 76a2fc7
+     - 174,086
+     - 28,612
+     - 59.3
+     - 56.5
+     - 199.2
+     - 3.9
+     - 0
+     - 0
+     - Proved
 
 Cells count every placed instance but fillers and taps, so they include the
 clock tree and the buffers of the layout. Slack is the worst of the register
