@@ -766,6 +766,28 @@ any value there.
      - 0
      - 0
      - Proved
+   * - ``fj_t2``
+     - 76a2fc7
+     - 91,024
+     - 27,463
+     - -130.3
+     - 39.9
+     - 91.4
+     - -0.3
+     - 0
+     - 0
+     - Proved
+   * - ``fj_cbuild``
+     - 76a2fc7
+     - 369,624
+     - 144,335
+     - 17.9
+     - 48.2
+     - 111.7
+     - 3.3
+     - 0
+     - 0
+     - Proved
 
 Cells count every placed instance but fillers and taps, so they include the
 clock tree and the buffers of the layout. Slack is the worst of the register
@@ -773,10 +795,13 @@ and port path groups. The RTL column names the commit whose RTL the unit ran
 on. Units not in the table have not yet been laid out under these budgets.
 
 The synthesis step of ``make pnr`` (``make pnr-synth PNR_UNIT=<unit>``) gives
-these sizes and estimated slacks at the slow corner. The area includes the
-macros.
+these sizes and estimated slacks at the slow corner, under the budgets above
+and on the RTL of 76a2fc7. The area includes the macros. The estimate of
+fj_cbuild misses by 10 ps between registers of the quantizer lanes, and that
+of the whole of fj_rate by 51 ps inside the cross product of a hull engine.
+The layouts of fj_cbuild and of one hull engine meet setup on those paths.
 
-.. list-table:: Unit synthesis for layout (``make pnr-synth``)
+.. list-table:: Unit synthesis for layout (``make pnr-synth PNR_UNIT=<unit>``)
    :header-rows: 1
    :widths: 25 15 15 20 25
 
@@ -786,75 +811,75 @@ macros.
      - Area (um²)
      - Estimated slack (ps)
    * - ``fj_mem``
-     - 20,168
+     - 19,988
      - 4,798
-     - 2,775
-     - 113
+     - 2,774
+     - 84
    * - ``fj_ingest``
-     - 29,171
+     - 29,027
      - 7,034
-     - 7,561
-     - 15
-   * - ``fj_out``
-     - 30,522
-     - 8,139
-     - 4,526
-     - 1
-   * - ``fj_rate_hull``
-     - 55,128
-     - 11,025
-     - 7,966
-     - 29
-   * - ``fj_dwt_level``
-     - 62,960
-     - 16,798
-     - 48,209
+     - 7,551
      - 4
-   * - ``fj_t2``
-     - 63,466
-     - 14,794
-     - 24,869
-     - 38
-   * - ``fj_t1_coder``
-     - 69,909
-     - 16,355
-     - 10,036
-     - 5
-   * - ``fj_rdest``
-     - 89,892
-     - 23,920
-     - 13,910
-     - 6
-   * - ``fj_csr``
-     - 103,725
-     - 26,537
-     - 16,590
-     - 58
-   * - ``fj_mq_coder``
-     - 123,073
-     - 28,989
-     - 24,172
+   * - ``fj_out``
+     - 30,299
+     - 8,119
+     - 4,522
+     - 0
+   * - ``fj_rate_hull``
+     - 55,823
+     - 11,062
+     - 8,115
+     - 10
+   * - ``fj_dwt_level``
+     - 62,970
+     - 16,798
+     - 48,224
      - 26
+   * - ``fj_t2``
+     - 63,085
+     - 14,794
+     - 24,848
+     - 43
+   * - ``fj_t1_coder``
+     - 66,337
+     - 16,433
+     - 9,992
+     - 6
+   * - ``fj_rdest``
+     - 89,851
+     - 23,920
+     - 13,940
+     - 0
+   * - ``fj_csr``
+     - 104,143
+     - 26,537
+     - 16,619
+     - 14
+   * - ``fj_mq_coder``
+     - 124,163
+     - 29,641
+     - 24,325
+     - 33
    * - ``fj_sched``
-     - 154,084
-     - 29,341
-     - 22,739
-     - 23
+     - 158,841
+     - 30,454
+     - 23,360
+     - 45
    * - ``fj_cbuild``
-     - 207,827
+     - 209,333
      - 52,290
-     - 131,233
-     - 2
+     - 131,218
+     - -10
    * - ``fj_dwt``
-     - 394,694
-     - 106,155
-     - 121,358
-     - 2
+     - 392,148
+     - 107,895
+     - 121,516
+     - 1
    * - ``fj_rate``
-     - 493,522
-     - 99,815
-     - 77,154
-     - -22
+     - 543,273
+     - 110,682
+     - 84,587
+     - -51
 
 A unit keeps 100 ps of slack for the spread between synthesis runs. This is
 checked with ``make synth`` and ``SYNTH_MARGIN=100`` on the unit's flat top,
@@ -874,63 +899,65 @@ of a met run stays small whatever the design could reach. The latest paths
 of these runs were the scan stall, through the add enable of the pass
 statistics, into an upper sum half in fj_t1_coder, and in fj_mq_coder the
 coder buffer's current entry, through its pass's drop flag, to the kept byte
-count. The ``make pnr-synth`` figures of the two coders in the table above
-come from an earlier revision, before the coders' readies and drain outputs
-were registered.
+count.
 
 fj_ingest (12 ``fakeregfile_128x64`` macros) and fj_t2 (56
 ``fakeregfile_128x64`` and 4 ``fakeregfile_32x46``) route clean at the
-default utilization of 45% with the pin keepout described above.
-fj_csr and fj_sched pass at the default settings. fj_sched holds three
-``fakeregfile_128x64`` macros and was laid out with the register-file pin
-keepout of ``pnr/macro_pin_keepout.tcl``, which blocks M5 over the pin edge
-of each such macro until detailed routing ends (``pnr/macro_pin_release.tcl``).
+default utilization of 45% with the pin keepout described above. fj_sched
+holds three ``fakeregfile_128x64`` macros and is laid out with the same
+keepout.
 
-fj_mq_coder routes with no violation and meets setup at both corners, but
-misses hold at BC by 0.2 ps, on a path from a register of its entry buffer
-into a data pin (``wd_in``) of a ``fakeram7_2048x39`` macro, which asks for
-50 ps of hold. The repairs after the clock tree and the global route keep
-5 ps of hold margin (``HOLD_SLACK_MARGIN``), and the detailed route took
-5.2 ps of it. A second run with a margin of 20 ps reached the resizer's limit
-of hold buffers (32,148 added, 9.3% more area) before every path had its
-margin, and ended at -0.4 ps of hold at BC and 3.1 ps at WC. The table gives
-the first run, whose settings are the ones kept, and neither netlist was
-taken to the equivalence proof.
+Under these budgets every port path at BC is checked for hold against the BC
+tree, and an input that reaches a register needs the spread of the tree, the
+uncertainty and the register's hold time less 25 ps of delay. The hold repair
+after the clock tree therefore inserts many buffers, and in fj_csr, fj_t2 and
+fj_cbuild it stopped at the resizer's limit (20% of the cells at that step).
+
+fj_mq_coder, fj_csr and fj_cbuild keep 10 ps of hold margin in the repairs.
+In the layouts of fj_mq_coder and fj_cbuild under the earlier budget, paths
+into macro data pins (``wd_in`` of ``fakeram7_2048x39``, ``wdata_in`` of
+``fakeregfile_128x64``), which ask for 50 ps of hold, lost 5.2 and 7.6 ps in
+the detailed route from the 5 ps that the repairs had left, and missed hold
+at BC by 0.2 and 2.6 ps. A run of fj_mq_coder with 20 ps had reached the
+resizer's limit of hold buffers before every path had its margin. Under the
+present budgets fj_mq_coder passes at the first attempt with 10 ps.
 
 fj_cbuild (24 ``fakeram7_2048x39``, 11 ``fakeram_256x128`` and 17
-``fakeregfile_128x64`` macros) was laid out twice. The first run, with one
-mode, routed with no violation and met setup at both corners (302,544 cells,
-88.5 ps at WC and 221.8 ps at BC), but missed hold. The port group missed by
-127.1 ps at BC and 27.4 ps at WC. The worst BC path ran from the skid register
-of ``coef_in_ready`` through one gate to the port. The virtual clock took one
-latency for both corners, the arrival of the WC tree (496 ps), while at BC
-the tree reached that register at 294 ps, so a port driven from a register read short
-of hold at BC by about the difference. The register group missed hold at BC by
-8.9 ps, on a path into a data pin of a ``fakeram7_2048x39`` macro of the slot
-buffers. That netlist was not taken to the equivalence proof.
+``fakeregfile_128x64`` macros) passes at its second attempt. The first, on
+the default tree, missed setup at WC by 52.2 ps from ``rst_n`` to
+``tile_in_ready``, which fj_cbuild_spill gates with the reset. That path
+takes 204 ps of the 244 ps that the budget leaves after the reset's 600 ps,
+and the spread of the virtual clock (92 ps) took the rest. The first attempt
+also missed hold at BC by 8.0 ps into an address pin of a
+``fakeram7_2048x39`` macro of the slot buffers. The second attempt, which the
+table gives, started from the placement of the first (``make pnr
+PNR_UNITS=fj_cbuild`` once the results of the clock tree step and later steps
+had been removed, which leaves the netlist and SDC unchanged) with the tree
+held to 50 ps of skew (``PNR_CLOCK_SKEW_fj_cbuild``). Its hold repair after
+the clock tree added 61,219 buffers and the one after the global route
+29,898. The equivalence proof of the routed netlist passes in about four
+minutes, where that of the layout under the earlier budget ended without an
+answer.
 
-The second run, which the table gives, times the ports in a mode for each
-corner. After the clock tree the WC mode's virtual clock takes 452 to 568 ps
-and the BC mode's 280 to 355 ps. It was started from the placement of the
-first run (``make pnr-layout pnr-check pnr-eq PNR_UNIT=fj_cbuild``, once the
-results of the clock tree step and later steps had been removed), because before the tree both modes
-and the one mode give the ports the same zero latency, so the floorplan and
-placement are the same under both settings. The synthesis netlist and SDC are
-those of the first run. The port group now meets hold with 65.8 ps at WC and
-27.5 ps at BC. The unit still fails ``pnr-check``, because the register group
-misses hold at BC by 2.6 ps, on a path from ``r_data_q`` of the readback fetch
-into a data pin (``wdata_in``) of a ``fakeregfile_128x64`` macro, which asks
-for 50 ps of hold. The repair after the global route ended with every
-path at its 5 ps margin (the worst into the same macro), and after the
-detailed route this path reads 7.6 ps less, as in fj_mq_coder. The hold
-repair after the clock tree again reached the resizer's limit of hold
-buffers (52,144). The equivalence proof of the routed netlist ended without
-an answer after about 13 minutes, which fails. It found no partner for 3,518
-registers and asked for the reset to be named. The resizer rebuilt 740 cones
-of logic after the clock tree, one of them through the reset gate of a
-register, and such changes make registers harder to pair. A trial of the
-proof outside ``make pnr``, with the reset named and held low for two cycles,
-ran out of a 20-minute budget without an answer.
+fj_t2 misses setup at WC after two attempts. The worst path between
+registers runs from ``read_row_q`` of the tag tree's node store through the
+node update into a write data pin of a ``fakeregfile_128x64`` macro. It takes
+about 1,660 ps of logic and ends at -130.3 ps, while synthesis estimated it
+met by 43 ps and the layout under the earlier budget met it by 28.4 ps. The
+worst port path runs from ``rst_n`` to ``mem_rd_ar_addr`` (-61.1 ps). The
+common round-robin arbiter (``fj_rr_arb``) gates ``grant_valid`` with the
+reset, and the one-hot grant selects the address of the winning fetch, so the
+reset reaches the port through about 257 ps of logic, where the budget leaves
+244 ps less the spread of the tree (48 ps). The first attempt, on the default
+tree, ended at -223.2 ps between registers and -221.3 ps on the ports, and
+lost 124 ps of the port path to the spread. The second, which the table
+gives, started from the first's placement with the tree held to 50 ps of
+skew (``PNR_CLOCK_SKEW_fj_t2``). It also misses hold at BC by 0.3 ps into a
+data pin of a ``fakeregfile_32x46`` macro. The register path needs a shorter
+path in the RTL. The port path needs either a registered read request (or a
+grant without the reset gate) in the RTL, or a budget per port against the
+request skid of fj_mem, which takes the address, length and tag into a
+register through one multiplexer.
 
 ``make pnr-gate`` runs the netlist of ``make synth`` for the whole block in the
 four-state simulator, with the cell models of the ASAP7 kit (RVT), the
