@@ -788,6 +788,17 @@ any value there.
      - 0
      - 0
      - Proved
+   * - ``fj_csr``
+     - 76a2fc7
+     - 148,066
+     - 20,426
+     - 40.3
+     - 59.9
+     - 129.8
+     - 6.1
+     - 0
+     - 0
+     - Proved
 
 Cells count every placed instance but fillers and taps, so they include the
 clock tree and the buffers of the layout. Slack is the worst of the register
@@ -921,6 +932,11 @@ the detailed route from the 5 ps that the repairs had left, and missed hold
 at BC by 0.2 and 2.6 ps. A run of fj_mq_coder with 20 ps had reached the
 resizer's limit of hold buffers before every path had its margin. Under the
 present budgets fj_mq_coder passes at the first attempt with 10 ps.
+
+fj_csr passes at its second attempt. The first missed hold at BC by 4.7 ps
+into a data pin of a ``fakeram7_256x32`` macro of the context store, from
+``ram_wdata_q``. The second started from the first's placement with a hold
+margin of 10 ps (``PNR_HOLD_MARGIN_fj_csr``) and gives the table's row.
 
 fj_cbuild (24 ``fakeram7_2048x39``, 11 ``fakeram_256x128`` and 17
 ``fakeregfile_128x64`` macros) passes at its second attempt. The first, on
