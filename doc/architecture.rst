@@ -145,9 +145,10 @@ that the W stage never waits on the client at its head.
 
 Response beats are never held back. A read client issues a request only when
 its own buffer has room for the whole burst, and every client keeps r_ready
-and b_ready high out of reset. fj_mem therefore keeps RREADY and BREADY high
-and passes each R beat and B response through two registers to its client,
-the second one shared by all clients. A client whose buffer is full stops
+and b_ready high from the second cycle after rst_n rises. fj_mem therefore
+keeps RREADY and BREADY high from that cycle on and passes each R beat and B
+response through two registers to its client, the second one shared by all
+clients. A client whose buffer is full stops
 issuing requests, and the other clients' responses go on at full rate. The
 bound checker of fj_mem asserts at each client port that every beat and
 response offered is taken in the same cycle.

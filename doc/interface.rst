@@ -98,7 +98,8 @@ zero. RAM contents survive reset, but the block never reads a RAM word before
 writing it. ``awready``, ``wready`` and ``arready`` of the slave may stay low
 in the first cycle after ``rst_n`` rises. An access presented in that cycle is
 accepted no later than the following cycle and is performed on the reset
-state.
+state. The master's ``rready`` and ``bready`` are high from the second cycle
+after ``rst_n`` rises.
 
 Register interface
 ------------------
@@ -114,14 +115,15 @@ been taken.
 
 Address bits 1:0 are ignored. Byte strobes apply to every register that holds
 a value, ``INT_STATUS`` included, where only strobed bytes are cleared.
-Writes to ``WO`` registers act on any write, whatever the strobes, and a write
-of ``OUT_RING_BASE`` or ``OUT_RING_SIZE`` clears the ring pointers even with no
-strobe set. Only the fields of the register tables are stored. Other bits read
-as zero, and frame contexts hold the field bits only. Writes to ``RO``
-registers and to unmapped offsets are ignored with response OKAY. Reads of
-``WO`` registers and of unmapped offsets return zero with OKAY. The head-entry
-registers (``COMPL_TAG`` to ``COMPL_STATUS``) read zero while the completion
-queue is empty.
+Writes to ``WO`` registers act on any write, whatever the strobes, and take
+their fields from ``wdata``. A write of ``OUT_RING_BASE`` or
+``OUT_RING_SIZE`` clears the ring pointers even with no strobe set. Only the
+fields of the register tables are stored. Other bits read as zero, and frame
+contexts hold the field bits only. Writes to ``RO`` registers and to unmapped
+offsets are ignored with response OKAY. Reads of ``WO`` registers and of
+unmapped offsets return zero with OKAY. The head-entry registers
+(``COMPL_TAG`` to ``COMPL_STATUS``) read zero while the completion queue is
+empty.
 
 A write answered with SLVERR has no effect. The cases are:
 
@@ -355,7 +357,7 @@ client and bits 3:0 the client's own tag.
 A client burst that would cross a 4 KiB boundary is issued as two bursts with
 the same ID, so the pieces complete in order. SLVERR or DECERR on any beat or
 response marks the frame that owns the transaction with status AXI. The frame
-runs to completion, writes nothing to its ring and is reported with status
+runs to completion, commits nothing to its ring and is reported with status
 AXI. Other frames and channels are not affected.
 
 The block relies on DRAM ordering only as AXI4 defines it. A read is never
@@ -867,11 +869,12 @@ the first of the two reads of a trimmed frame, every block keeps none. This
 keeps the codestream within its budget, and the sizes are reported with
 status AXI.
 
-Each channel keeps an adapted threshold. The coded size of frame n updates the
-threshold used by frame n + 2, whatever the timing, and frames that end with
-AXI, CONFIG or BUDGET make no update. The rate unit sends a frame's sizes only
-after the frame's completion entry has left the output unit, with status AXI
-when that entry's status is AXI. With C the frame's bytes before trimming
+Each channel keeps an adapted threshold. Frames are numbered by their sequence
+number (``SEQ``), CONFIG frames included, and the coded size of frame n
+updates the threshold used by frame n + 2, whatever the timing. Frames that
+end with AXI, CONFIG or BUDGET make no update. The rate unit sends a frame's
+sizes only after the frame's completion entry has left the output unit, with
+status AXI when that entry's status is AXI. With C the frame's bytes before trimming
 (fixed costs plus every coded pass) and B its budget, the update adds
 ``L(C) - L(B + B / 2)`` to the threshold, which saturates at the 16-bit
 signed range. The adaptation therefore steers the coders to about half as much
@@ -1142,10 +1145,12 @@ Errors
      - write answered SLVERR, nothing queued
    * - unsupported configuration at frame start (a field outside its range,
        colour transform without three 4:4:4 components, RCT with the 9/7 or
-       ICT with the 5/3, tile or frame size out of range, zero weight, fewer
-       than two guard bits with the 5/3, a precinct exponent of zero above
-       resolution 0, or a tile beyond the block count limits of Coefficient
-       area), or a scratch ring smaller than needed
+       ICT with the 5/3, tile or frame size out of range, a tile grid whose
+       first tile misses the image (XTOsiz + XTsiz at most XOsiz, or the same
+       in y), zero weight, fewer than two guard bits with the 5/3, a precinct
+       exponent of zero at a resolution from 1 to ``LEVELS``, or a tile beyond
+       the block count limits of Coefficient area), or a scratch ring smaller
+       than needed
      - frame rejected, nothing written, status CONFIG
    * - budget below the fixed costs
      - frame dropped before any byte, status BUDGET
