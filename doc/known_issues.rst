@@ -29,9 +29,10 @@ Failing tests
    * - Test
      - Reason
    * - ``perf_lossy4`` (outside CI)
-     - Four 9/7 channels with two frames each and a common slot cap of 2
-       reach 1.643 input samples per cycle against 1.75 (see the throughput
-       target below).
+     - Four 9/7 channels with a common slot cap of 2, each coding the two
+       test frames perlin_128x96_rgb8 (8-bit) and flatdev_128x96_rgb12
+       (12-bit), reach 1.643 input samples per cycle from the first push to
+       the last completion, against 1.75 (see the throughput target below).
    * - ``perf_fairness``, ``multi_fairness`` (outside CI)
      - A weight-1 channel is 9.53% off its weight share of coder engine
        cycles in the worst 256-block window (limit 5%), and 14.9% off by coded
@@ -65,11 +66,14 @@ Targets and checks not met or not run
    * - Target or check
      - State
    * - throughput target (1.75 input samples per cycle, four channels, 9/7)
-     - Missed with two frames per channel (second attempt). On four channels
-       of 128 x 96 9/7 frames with ICT, five levels, 64x64 blocks and 10:1
-       budgets, every codestream checked against the model, the block reaches
-       1.628 input samples per cycle on 6d790af and 1.643 with slots freed at
-       the last fetch (``make test-full TESTS=perf_lossy4``). Read-back
+     - Missed on the two test frames of the measurement (second attempt).
+       On four channels with a common slot cap of 2, each coding
+       perlin_128x96_rgb8 (8-bit) and flatdev_128x96_rgb12 (12-bit) as 9/7
+       frames with ICT, five levels, 64x64 blocks and 10:1 budgets, every
+       codestream checked against the model, the block reaches 1.628 input
+       samples per cycle from the first push to the last completion on
+       6d790af and 1.643 with slots freed at the last fetch (``make test-full
+       TESTS=perf_lossy4``). Read-back
        waits for a slot 60.9% and then 43.4% of the run. The front end
        limits it: ingest and the transform are busy 82.3% of the run at two
        samples a cycle, admission holds a tile waiting for ingest 72.1% of
@@ -122,7 +126,11 @@ Targets and checks not met or not run
        channel the other channels' mean latency changes by +1.0% (5/3) and
        +2.7% (9/7), and beside a held-full ring by -0.6% and +6.4% (limit
        +10%), with identical codestreams (``make test-full
-       TESTS=multi_isolation``).
+       TESTS=multi_isolation``). The target names no baseline. The test
+       compares both with a run in which the same channel codes two flat
+       frames of the noise frames' size (flatdev_128x96_rgb12 against
+       noise_128x96_rgb12) into a free ring. The other seven channels run the
+       same frames in all three runs.
    * - timing
      - Met in synthesis. ``make synth`` of the whole design, with the units
        kept as modules, meets 575 MHz at the slow corner by 63 ps (2,516,697

@@ -96,7 +96,7 @@ with `make test-full`.
 | Packet builder | 11.9 to 12.0 bytes per cycle, 67 header cycles per 64x64 block | `make test TESTS=t2_unit` |
 | Output stage | 16.0 bytes per cycle | `make test TESTS=out_unit` |
 | ffmpeg against the model's reconstruction, 55 model codestreams of 9/7 frames | within 0.026 dB | `make test TESTS=top_lossy_model` |
-| Whole block, four 9/7 channels, 128x96 frames, five levels, 10:1, two frames per channel | 1.643 input samples per cycle (1.628 before slots were freed at the last fetch), target 1.75 | `make test-full TESTS=perf_lossy4` |
+| Whole block, four 9/7 channels, five levels, 10:1, common slot cap 2, each channel coding the two test frames perlin_128x96_rgb8 (8-bit) and flatdev_128x96_rgb12 (12-bit), first push to last completion | 1.643 input samples per cycle (1.628 before slots were freed at the last fetch), target 1.75 | `make test-full TESTS=perf_lossy4` |
 | Read-back waiting for a slot in the same run | 43.4% of the run (60.9% before) | `make test-full TESTS=perf_lossy4` |
 | Whole block, one 5/3 channel | 1.231 input samples per cycle | `make test-full TESTS=perf_lossless1` |
 | Fill at 10:1 after the threshold settles, small test frames (model) | 97.09% on average (target 97%) | `make test TESTS=top_lossy_model RUN_ARGS=+figures=1` |
@@ -105,7 +105,7 @@ with `make test-full`.
 | Fill at 10:1 after the threshold settles, the eight small test frames of the figures (RTL, byte-equal with the model) | 97.09% on average, 95.45 to 98.86% per frame | `make test-full TESTS=top_lossy_targets` |
 | Noise tile beside a flat tile at 10:1, RTL byte-equal with the model | 98.57% fill | `make test-full TESTS=top_lossy_tiles` |
 | PSNR below the post-compression optimum at 4:1, 10:1 and 20:1, large test frames | 0.07, 0.18 and 0.11 dB on average (target 0.5) | `make test TESTS=top_lossy_model RUN_ARGS=+figures=large` |
-| Other channels' latency beside a pure-noise channel and a held-full ring | 5/3 frames +1.0% and -0.6%, 9/7 frames +2.7% and +6.4% (limit +10%) | `make test-full TESTS=multi_isolation` |
+| Other channels' latency beside a pure-noise channel and a held-full ring, against the run in which that channel codes flat frames of the same size into a free ring | 5/3 frames +1.0% and -0.6%, 9/7 frames +2.7% and +6.4% (limit +10%) | `make test-full TESTS=multi_isolation` |
 | Whole design at the slow corner, 575 MHz | +63 ps worst slack, 2,516,697 cells, 653,522 registers, 580,455 um² | `make synth` |
 
 The fill and quality figures come from the model, whose codestreams the RTL
