@@ -47,6 +47,7 @@ module fj_ingest_plan
   logic                                          ict_q;
   logic      [NumComponents-1:0][  AxiAddrW-1:0] line_addr_q;
   logic      [NumComponents-1:0][  AxiAddrW-1:0] stride_shifted_q;
+  logic      [NumComponents-1:0][  AxiAddrW-1:0] line_stride;
   logic      [     TileSeqW-1:0]                 seq_q;
   logic      [   TileCountW-1:0]                 in_flight_q;
   logic      [   ComponentW-1:0]                 component_q;
@@ -106,17 +107,23 @@ module fj_ingest_plan
     end
   end
 
+  // Bit 0 of a stride is ignored. It is cleared ahead of the adds, where a
+  // carry out of it would shift every later line.
+  for (genvar c = 0; c < NumComponents; c++) begin : g_line_stride
+    assign line_stride[c] = AxiAddrW'({cmd_q.plane_stride[c][StrideW-1:1], 1'b0});
+  end
+
   // First line address, then one stride per line
   always_ff @(posedge clk) begin
     for (int c = 0; c < NumComponents; c++) begin
       if (state_q == STATE_ORIGIN) begin
         line_addr_q[c] <= cmd_q.plane_addr[c] + AxiAddrW'({column_q[c], 1'b0});
-        stride_shifted_q[c] <= AxiAddrW'(cmd_q.plane_stride[c]);
+        stride_shifted_q[c] <= line_stride[c];
       end else if (state_q == STATE_MULTIPLY) begin
         if (row_q[0]) line_addr_q[c] <= line_addr_q[c] + stride_shifted_q[c];
         stride_shifted_q[c] <= stride_shifted_q[c] << 1;
       end else if (emit_line && component_q == ComponentW'(c)) begin
-        line_addr_q[c] <= line_addr_q[c] + AxiAddrW'(cmd_q.plane_stride[c]);
+        line_addr_q[c] <= line_addr_q[c] + line_stride[c];
       end
     end
     if (state_q == STATE_GEOMETRY) row_q <= cmd_q.y0 - cmd_q.image_y0;

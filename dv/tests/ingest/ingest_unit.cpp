@@ -146,6 +146,8 @@ struct Bench {
     auto placed = place_frame(folder, setup);
     load_planes(*placed, memory, rng, next_base, 0x00400000);
     next_base += 0x01000000;
+    // bit 0 of each stride at random; the samples stay at the even stride
+    for (uint64_t& bit : placed->stride_bit0) bit = rng.below(2);
     return placed;
   }
 

@@ -79,6 +79,7 @@ struct PlacedFrame {
   int bits = 8;
   uint64_t plane_addr[3] = {0, 0, 0};
   uint64_t plane_stride[3] = {0, 0, 0};
+  uint64_t stride_bit0[3] = {0, 0, 0};  // set in the tile command only, where the block ignores it
 
   model::CodingParams coding() const {
     model::CodingParams params;
@@ -304,9 +305,9 @@ class TileDriver : public Agent {
     top_.tile_in_plane_addr0 = static_cast<uint32_t>(frame.plane_addr[0]);
     top_.tile_in_plane_addr1 = static_cast<uint32_t>(frame.plane_addr[1]);
     top_.tile_in_plane_addr2 = static_cast<uint32_t>(frame.plane_addr[2]);
-    top_.tile_in_plane_stride0 = static_cast<uint32_t>(frame.plane_stride[0]);
-    top_.tile_in_plane_stride1 = static_cast<uint32_t>(frame.plane_stride[1]);
-    top_.tile_in_plane_stride2 = static_cast<uint32_t>(frame.plane_stride[2]);
+    top_.tile_in_plane_stride0 = static_cast<uint32_t>(frame.plane_stride[0] | frame.stride_bit0[0]);
+    top_.tile_in_plane_stride1 = static_cast<uint32_t>(frame.plane_stride[1] | frame.stride_bit0[1]);
+    top_.tile_in_plane_stride2 = static_cast<uint32_t>(frame.plane_stride[2] | frame.stride_bit0[2]);
     top_.tile_in_coef_base = static_cast<uint32_t>(job.coef_base);
     top_.tile_in_coded_base = static_cast<uint32_t>(job.coded_base);
   }
