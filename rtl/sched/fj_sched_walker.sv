@@ -5,7 +5,7 @@
 // tile against the block's own limits. It then walks the tiles again in raster
 // order and offers each, with its block count and its admission cost, until
 // admission takes it. A setup costs about tiles x (components x (3 levels + 1)
-// + 9) cycles plus 25 for the reads.
+// + 9) cycles plus 26 for the reads.
 module fj_sched_walker
   import fj_pkg::*;
   import fj_regs_pkg::*;
@@ -54,8 +54,11 @@ module fj_sched_walker
     output ring_cfg_t               ring
 );
 
-  localparam int unsigned NumReadWords = 20;
+  localparam int unsigned NumReadWords = 21;
   localparam int unsigned ReadIndexW = 5;
+
+  // Smallest output ring, two beats once bits 3:0 of its size are dropped
+  localparam int unsigned MinOutRingBytes = 32;
 
   // Limits of one tile. The packet builder keeps the kept pass counts of at
   // most 8192 blocks, and the spill stages at most 330 block columns across
@@ -186,6 +189,7 @@ module fj_sched_walker
       5'd16:   read_word = FcQuant;
       5'd17:   read_word = FcPrecinct0;
       5'd18:   read_word = FcPrecinct1;
+      5'd19:   read_word = FcOutRingSize;
       default: read_word = FcTag;
     endcase
   endfunction
@@ -336,6 +340,7 @@ module fj_sched_walker
     if (weight_q == '0 || cap_q > CapW'(NumCommonSlots)) config_ok = 1'b0;
     if (ring_q.coef_base[3:0] != '0 || ring_q.coef_size[3:0] != '0) config_ok = 1'b0;
     if (ring_q.coded_base[3:0] != '0 || ring_q.coded_size[3:0] != '0) config_ok = 1'b0;
+    if ({coding_q.out_ring_size[AxiAddrW-1:4], 4'd0} < AxiAddrW'(MinOutRingBytes)) config_ok = 1'b0;
   end
 
   always_ff @(posedge clk) begin

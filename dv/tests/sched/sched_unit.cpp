@@ -148,6 +148,7 @@ struct Rings {
   uint32_t coef_size = 0;
   uint32_t coded_base = 0;
   uint32_t coded_size = 0;
+  uint32_t out_size = 0x10000;
 };
 
 struct Descriptor {
@@ -222,6 +223,8 @@ FramePlan plan_frame(const FrameConfig& cfg, const Rings& rings, bool with_tiles
   if (cfg.tile_x > cfg.image_x || cfg.tile_y > cfg.image_y) return reject("tile offset");
   if (cfg.weight == 0) return reject("weight");
   if (cfg.common_cap > 8) return reject("common cap");
+  // OUT_RING_SIZE is at least 32, and bits 3:0 are ignored
+  if ((rings.out_size & ~15u) < 32) return reject("output ring below 32 bytes");
 
   const model::ImageGeometry image = image_of(cfg);
   model::CodingParams coding;
@@ -1659,11 +1662,17 @@ class Sequencer {
   void setup_channel(unsigned c, const Rings& rings, uint32_t out_base) {
     bench_.set_rings(c, rings);
     write(channel_address(c, FJ_OUT_RING_BASE), out_base);
-    write(channel_address(c, FJ_OUT_RING_SIZE), 0x10000);
+    write(channel_address(c, FJ_OUT_RING_SIZE), rings.out_size);
     write(channel_address(c, FJ_COEF_RING_BASE), rings.coef_base);
     write(channel_address(c, FJ_COEF_RING_SIZE), rings.coef_size);
     write(channel_address(c, FJ_CODED_RING_BASE), rings.coded_base);
     write(channel_address(c, FJ_CODED_RING_SIZE), rings.coded_size);
+  }
+
+  // On a channel that is disabled and idle, as the register needs
+  void set_out_ring_size(unsigned c, uint32_t size) {
+    bench_.channel(c).rings.out_size = size;
+    write(channel_address(c, FJ_OUT_RING_SIZE), size);
   }
 
   void enable(unsigned c, bool on) {
@@ -1906,6 +1915,23 @@ void test_config(Context& t) {
               t.bench.config_count(), cases.size());
   t.sim.check(t.bench.config_count() == expected_rejects, "%u CONFIG completions, expected %u",
               t.bench.config_count(), expected_rejects);
+
+  // output rings of 0, 16 and 31 bytes are rejected, one of 32 takes the frame
+  const uint32_t out_sizes[] = {0, 16, 31, 32};
+  const unsigned finished = t.bench.frames_finished();
+  for (unsigned c = 0; c < 4; ++c) {
+    t.seq.enable(c, false);
+    t.seq.set_out_ring_size(c, out_sizes[c]);
+    t.seq.queue(c, good, t.rng);
+    t.seq.enable(c, true);
+  }
+  drain(t, 200000, "output ring cases drain");
+  std::printf("config: output rings of 0, 16, 31 and 32 bytes, %u more CONFIG completions\n",
+              t.bench.config_count() - expected_rejects);
+  t.sim.check(t.bench.config_count() == expected_rejects + 3, "%u CONFIG completions for the output rings, expected 3",
+              t.bench.config_count() - expected_rejects);
+  t.sim.check(t.bench.frames_finished() == finished + 4, "%u frames finished with the output ring cases, expected 4",
+              t.bench.frames_finished() - finished);
 }
 
 FrameConfig random_frame_once(Rng& rng, unsigned weight, unsigned cap, unsigned job_cap) {

@@ -137,6 +137,7 @@ std::array<uint32_t, kContextWords> context_words(const FrameConfig& cfg) {
   words[FJ_FC_COEF_RING_SIZE] = kCoefRingSize;
   words[FJ_FC_CODED_RING_BASE] = 0x90000000;
   words[FJ_FC_CODED_RING_SIZE] = kCodedRingSize;
+  words[FJ_FC_OUT_RING_SIZE] = 0x10000;
   words[FJ_FC_TAG] = cfg.tag;
   return words;
 }

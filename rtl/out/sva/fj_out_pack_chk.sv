@@ -21,6 +21,19 @@ module fj_out_pack_chk
     input logic   [OffsetW-1:0] read_pointer
 );
 
+  logic [OffsetW-1:0] ring_size;
+
+  // Ring size, bits 3:0 dropped
+  assign ring_size = item.size_less_beat + OffsetW'(BeatBytes);
+
+  // The scheduler rejects a frame whose output ring is below two beats with
+  // CONFIG. At a size of 0 the size less a beat wraps, and no beat would find
+  // the ring full.
+  a_ring_size :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      item_valid && item.kind == ITEM_BEGIN |-> ring_size >= OffsetW'(2 * BeatBytes))
+  else $error("%m: frame begun on an output ring below two beats");
+
   a_data_room :
   assert property (@(posedge clk) disable iff (!rst_n) data_push |-> data_ready)
   else $error("%m: data beat pushed into a full queue");
