@@ -245,8 +245,7 @@ Weaknesses found by the unit designers and verifiers
      - Levels 2 to 5 still flush one after another at each tile end, so
        16-line 9/7 tiles 1024 wide reach 1.805 samples per cycle
        (``dwt_rate``). A 9/7 saturation raises CLIP when its tile leaves the
-       transform, and the vertical flag also sees the discarded results of
-       mirrored neighbours, which only combine samples of the same tile.
+       transform.
    * - fj_cbuild
      - One channel fills through one port at a time, so it tops out at two
        coefficients per cycle. Small blocks are slow: every block has its own

@@ -63,7 +63,8 @@ module fj_dwt_horz97
     logic       pass;
     sample_t    pass_sample;
     logic       tile_end;
-    logic       clip_front;
+    logic       used_a;
+    logic       used_b;
     line_tag_t  tag;
   } slot_t;
 
@@ -204,7 +205,10 @@ module fj_dwt_horz97
   // Flush slots are numbered 1 and 2 after the last pair. On an odd start the
   // line's last even sample gets a pair slot of its own before them. The
   // first pair of a line only loads the pair registers, because its slot
-  // would compute targets before the line start alone.
+  // would compute targets before the line start alone. A step whose target
+  // lies outside the line still runs, on whatever its registers hold, so
+  // only the used steps may report saturation. Steps C and D are used
+  // exactly when the slot leaves its high or low sample.
   function automatic slot_t line_control(position_t at, logic [1:0] flush_index, logic ends_even);
     slot_t control;
     control = '0;
@@ -214,6 +218,8 @@ module fj_dwt_horz97
     };
     control.mirror_c = {flush_index == 2'd2, at < position_t'(4)};
     control.mirror_d = {flush_index == 2'd2 && ends_even, at < position_t'(5)};
+    control.used_a = at >= position_t'(1) && (flush_index == '0 || flush_index == 2'd1 && !ends_even);
+    control.used_b = at >= position_t'(2) && flush_index != 2'd2;
     control.low_valid = at >= position_t'(4);
     control.high_valid = at >= position_t'(3) && !(flush_index == 2'd2 && ends_even);
     // The last low sample leaves with the last flush slot, the last high
@@ -262,19 +268,20 @@ module fj_dwt_horz97
       slot.tag          = beat.tag;
     end else if (drain_slot) begin
       // The first two steps belong to the line's first slot, if one runs
-      // alongside, and their saturation is not the drained line's
+      // alongside
       slot_valid = 1'b1;
       slot       = drain_part;
       slot.tag   = drain_tag_q;
       if (line_slot) begin
         slot.mirror_a = line_part.mirror_a;
         slot.mirror_b = line_part.mirror_b;
+        slot.used_a   = line_part.used_a;
+        slot.used_b   = line_part.used_b;
       end
     end else if (line_slot) begin
-      slot_valid      = 1'b1;
-      slot            = line_part;
-      slot.tag        = pair_beat ? beat.tag : line_q;
-      slot.clip_front = 1'b1;
+      slot_valid = 1'b1;
+      slot       = line_part;
+      slot.tag   = pair_beat ? beat.tag : line_q;
     end
   end
 
@@ -491,7 +498,7 @@ module fj_dwt_horz97
   assign out_valid = out_valid_q;
   assign out_data  = out_q;
 
-  // Saturation in any step of a slot that leaves a sample
+  // Saturation in the used steps of a slot, whether or not it leaves a sample
   logic [SlotStages-1:0] clip_q;
   logic                  clip_out_q;
 
@@ -501,18 +508,18 @@ module fj_dwt_horz97
     end else begin
       clip_q[0] <= 1'b0;
       for (int i = 1; i < SlotStages; i++) clip_q[i] <= clip_q[i-1];
-      clip_q[StepStages+1]   <= clip_q[StepStages] | clip_a && stage_q[StepStages].clip_front;
-      clip_q[2*StepStages+1] <= clip_q[2*StepStages] | clip_b && stage_q[2*StepStages].clip_front;
-      clip_q[3*StepStages+1] <= clip_q[3*StepStages] | clip_c;
-      clip_q[4*StepStages+1] <= clip_q[4*StepStages] | clip_d;
+      clip_q[StepStages+1]   <= clip_q[StepStages] | clip_a && stage_q[StepStages].used_a;
+      clip_q[2*StepStages+1] <= clip_q[2*StepStages] | clip_b && stage_q[2*StepStages].used_b;
+      clip_q[3*StepStages+1] <= clip_q[3*StepStages] | clip_c && stage_q[3*StepStages].high_valid;
+      clip_q[4*StepStages+1] <= clip_q[4*StepStages] | clip_d && stage_q[4*StepStages].low_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) clip_out_q <= 1'b0;
     else
-      clip_out_q <= valid_q[SlotStages-1] && (done.low_valid || done.high_valid) &&
-        !done.tile_end && !done.pass && (clip_q[SlotStages-1] || clip_low || clip_high);
+      clip_out_q <= valid_q[SlotStages-1] && !done.tile_end && !done.pass && (clip_q[SlotStages-1] ||
+        clip_low && done.low_valid || clip_high && done.high_valid);
   end
 
   assign clip = clip_out_q;

@@ -75,11 +75,11 @@ module fj_dwt_level
   logic                      high_almost_full;
   logic                      ll_almost_full;
 
-  // Saturation per tile. Each stage's clip comes with the data word that
-  // leaves it, so a token collects what its tile saw at that stage.
+  // Saturation per tile. The column stage flags a tile with its tile-end
+  // token. The row stage's clip comes with the slot that leaves it, so a
+  // row-stage token collects what its tile saw there.
   logic                      vert_token;
   logic                      horz_token;
-  logic                      vert_sticky_q;
   logic                      horz_sticky_q;
   logic                      token_clip_q;
   logic                      token_flag;
@@ -270,14 +270,11 @@ module fj_dwt_level
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      vert_sticky_q <= 1'b0;
       horz_sticky_q <= 1'b0;
       token_clip_q  <= 1'b0;
       low_round_q   <= 1'b0;
       high_round_q  <= 1'b0;
     end else begin
-      if (vert_token) vert_sticky_q <= 1'b0;
-      else if (vert_clip) vert_sticky_q <= 1'b1;
       if (horz_token) begin
         horz_sticky_q <= 1'b0;
         token_clip_q  <= token_flag || horz_sticky_q;
@@ -300,7 +297,7 @@ module fj_dwt_level
       .rst_n      (rst_n),
       .in_valid   (vert_token),
       .in_ready   (flag_in_ready),
-      .in_data    (vert_sticky_q),
+      .in_data    (vert_clip),
       .out_valid  (flag_valid),
       .out_ready  (horz_token),
       .out_data   (token_flag),

@@ -762,6 +762,28 @@ module fj_dwt_vert
       .out_word      (out_word53)
   );
 
+  // Steps whose results are used, which alone may report saturation. Only
+  // an even word lifts (it writes the column state). Step A's target is the
+  // line that the word reads from the data buffer. A later step's target is
+  // the previous neighbour of the step before it and the next neighbour of
+  // the step after it, so it lies in the column where neither is mirrored.
+  // These come from the op in the pipeline, off the paths of the decision.
+  logic used_a;
+  logic used_b;
+  logic used_c;
+  logic used_d;
+  logic used_low;
+  logic used_high;
+
+  assign used_a = v5_q.read_data;
+  assign used_b = deep_q[StageC-7].write_temporal && !deep_q[StageC-7].mirror[MirrorAPrev] &&
+      !deep_q[StageC-7].mirror[MirrorCNext];
+  assign used_c = deep_q[StageD-7].write_temporal && !deep_q[StageD-7].mirror[MirrorBPrev] &&
+      !deep_q[StageD-7].mirror[MirrorDNext];
+  assign used_d = deep_q[StageScale-7].write_temporal && !deep_q[StageScale-7].mirror[MirrorCPrev];
+  assign used_low = last97.write_temporal && last97.emit;
+  assign used_high = last97.emit && last97.out_sel == OUT_HIGH_OLD;
+
   // 9/7 lifting
   fj_dwt_vert97 u_vert97 (
       .clk           (clk),
@@ -776,16 +798,35 @@ module fj_dwt_vert
       .mirror_b      (v5_q.mirror[MirrorBNext:MirrorBPrev]),
       .mirror_c      (deep_q[StageC-7].mirror[MirrorCNext:MirrorCPrev]),
       .mirror_d      (deep_q[StageD-7].mirror[MirrorDNext:MirrorDPrev]),
+      .used_a        (used_a),
+      .used_b        (used_b),
+      .used_c        (used_c),
+      .used_d        (used_d),
+      .used_low      (used_low),
+      .used_high     (used_high),
       .out_sel       (last97.out_sel),
       .temporal_wdata(temporal_wdata97),
       .out_word      (out_word97),
       .clip          (clip97)
   );
 
-  // Only clips of words that leave the level count
+  // Saturation per tile, reported with its tile-end token. A word that
+  // emits nothing counts as well, and with OVERLAP such words of the next
+  // tile run during the flush on the other bank, so each bank keeps its own.
+  logic [1:0] clip_bank_q;
+  logic       word97_done;
+
+  assign word97_done = valid_q[LastStage] && last97.tag.filter == FILTER_97;
+
   always_ff @(posedge clk) begin
-    if (!rst_n) clip <= 1'b0;
-    else clip <= valid_q[LastStage] && last97.tag.filter == FILTER_97 && last97.emit && clip97;
+    if (!rst_n) begin
+      clip_bank_q <= '0;
+      clip        <= 1'b0;
+    end else begin
+      clip <= word97_done && last97.tag.tile_end && clip_bank_q[last97.bank];
+      if (word97_done && last97.tag.tile_end) clip_bank_q[last97.bank] <= 1'b0;
+      else if (word97_done && clip97) clip_bank_q[last97.bank] <= 1'b1;
+    end
   end
 
   // Output word

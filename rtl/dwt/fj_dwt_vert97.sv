@@ -20,6 +20,13 @@ module fj_dwt_vert97
     input  logic  [              1:0]                               mirror_b,
     input  logic  [              1:0]                               mirror_c,
     input  logic  [              1:0]                               mirror_d,
+    // Steps whose results are used, each with the step's result
+    input  logic                                                    used_a,
+    input  logic                                                    used_b,
+    input  logic                                                    used_c,
+    input  logic                                                    used_d,
+    input  logic                                                    used_low,
+    input  logic                                                    used_high,
     input  logic  [              2:0]                               out_sel,
     output logic  [TemporalLines-1:0][WordSamples-1:0][SampleW-1:0] temporal_wdata,
     output word_t                                                   out_word,
@@ -227,48 +234,48 @@ module fj_dwt_vert97
     end
   end
 
-  // Any step of the word that saturated, seen at the output stage
-  logic [WordSamples-1:0] clip_to_c;
-  logic [WordSamples-1:0] clip_to_d;
-  logic [WordSamples-1:0] clip_to_scale;
-  logic [WordSamples-1:0] clip_to_out;
+  // Any used step of the word that saturated, seen at the output stage
+  logic clip_to_c;
+  logic clip_to_d;
+  logic clip_to_scale;
+  logic clip_to_out;
 
   fj_dwt_delay #(
-      .WIDTH(WordSamples),
+      .WIDTH(1),
       .DEPTH(StepStages)
   ) u_clip_c (
       .clk     (clk),
-      .in_data (clip_a),
+      .in_data (used_a && clip_a != '0),
       .out_data(clip_to_c)
   );
 
   fj_dwt_delay #(
-      .WIDTH(WordSamples),
+      .WIDTH(1),
       .DEPTH(StepStages)
   ) u_clip_d (
       .clk     (clk),
-      .in_data (clip_to_c | clip_b),
+      .in_data (clip_to_c || used_b && clip_b != '0),
       .out_data(clip_to_d)
   );
 
   fj_dwt_delay #(
-      .WIDTH(WordSamples),
+      .WIDTH(1),
       .DEPTH(StepStages)
   ) u_clip_scale (
       .clk     (clk),
-      .in_data (clip_to_d | clip_c),
+      .in_data (clip_to_d || used_c && clip_c != '0),
       .out_data(clip_to_scale)
   );
 
   fj_dwt_delay #(
-      .WIDTH(WordSamples),
+      .WIDTH(1),
       .DEPTH(StepStages)
   ) u_clip_out (
       .clk     (clk),
-      .in_data (clip_to_scale | clip_d),
+      .in_data (clip_to_scale || used_d && clip_d != '0),
       .out_data(clip_to_out)
   );
 
-  assign clip = |(clip_to_out | clip_low | clip_high);
+  assign clip = clip_to_out || used_low && clip_low != '0 || used_high && clip_high != '0;
 
 endmodule

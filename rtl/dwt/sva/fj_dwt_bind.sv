@@ -46,6 +46,7 @@ bind fj_dwt_level fj_dwt_level_chk u_level_chk (
     .hout53_valid   (hout53_valid),
     .hout97_valid   (hout97_valid),
     .vert_token     (vert_token),
+    .vert_clip      (vert_clip),
     .horz_token     (horz_token),
     .flag_in_ready  (flag_in_ready),
     .flag_valid     (flag_valid)

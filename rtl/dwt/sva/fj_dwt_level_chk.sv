@@ -33,6 +33,7 @@ module fj_dwt_level_chk
     input logic         hout53_valid,
     input logic         hout97_valid,
     input logic         vert_token,
+    input logic         vert_clip,
     input logic         horz_token,
     input logic         flag_in_ready,
     input logic         flag_valid
@@ -142,6 +143,11 @@ module fj_dwt_level_chk
   a_flag_room :
   assert property (@(posedge clk) disable iff (!rst_n) vert_token |-> flag_in_ready)
   else $error("%m: clip flag FIFO overflow");
+
+  // The column stage reports a tile's saturation with its tile-end token only
+  a_vert_clip_with_token :
+  assert property (@(posedge clk) disable iff (!rst_n) vert_clip |-> vert_token)
+  else $error("%m: column-stage clip flag without a tile-end token");
 
   a_flag_waiting :
   assert property (@(posedge clk) disable iff (!rst_n) horz_token |-> flag_valid)
