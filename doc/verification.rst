@@ -82,8 +82,12 @@ Tests
        from 1 to 1024 with odd sizes and origins, one-sample subbands, three
        interleaved components, random output backpressure, reset in mid-tile.
        The 9/7 against the fixed-point model and against the NumPy
-       double-precision lifting, and overdriven 9/7 tiles mixed with normal
-       ones on other channels, each raising CLIP once on its own channel.
+       double-precision lifting. Every 9/7 tile raises CLIP once on its own
+       channel if the fixed-point model saturates one of its words, and never
+       otherwise. Tiles at odd origins on every level run first after power-up,
+       among them flat tiles beyond the sample range whose discarded lifting
+       results would saturate, and overdriven tiles are mixed with normal ones
+       on other channels.
        A back-to-back group runs tall tiles after short ones, with filter
        changes, so level 1's flush overlaps the next tile.
    * - ``dwt_rate``
@@ -1009,8 +1013,9 @@ the unchanged design in Verilator, and that of every short case about twice
 what the short case needs, so a hung mutant ends within about twice the
 test's own run time on any machine. The table gives the catching tests first,
 with the needs of bbc90d5 in ``make test`` (``rate_unit``'s with the 12-stage
-slope test). The other CI tests follow, with the needs of aed436f
-in ``make test TESTS=<test>``.
+slope test, and ``dwt_unit``'s with its odd-origin tiles from power-up, in
+``make test TESTS="dwt_unit dwt_short"``). The other CI tests follow, with the
+needs of aed436f in ``make test TESTS=<test>``.
 
 .. list-table::
    :header-rows: 1
@@ -1042,10 +1047,10 @@ in ``make test TESTS=<test>``.
      - 6,084
      - 12,000
    * - ``dwt_unit``
-     - 835,288
+     - 844,006
      - 1,700,000
-     - 6,746
-     - 14,000
+     - 7,411
+     - 15,000
    * - ``ingest_unit``
      - 504,978
      - 1,000,000

@@ -8,7 +8,6 @@
 #include <cstdlib>
 #include <deque>
 #include <fstream>
-#include <map>
 #include <memory>
 #include <sstream>
 #include <string>
@@ -64,7 +63,7 @@ const char* band_text(unsigned band) {
   return names[band & 3];
 }
 
-enum class Pattern { Random, Extremes, Checker, ZonePlate, Ramp };
+enum class Pattern { Random, Extremes, Checker, ZonePlate, Ramp, Flat };
 
 const char* pattern_text(Pattern pattern) {
   switch (pattern) {
@@ -73,6 +72,7 @@ const char* pattern_text(Pattern pattern) {
     case Pattern::Checker: return "checker";
     case Pattern::ZonePlate: return "zone plate";
     case Pattern::Ramp: return "ramp";
+    case Pattern::Flat: return "flat";
   }
   return "?";
 }
@@ -129,6 +129,7 @@ struct Tile {
 
   std::vector<model::SampleArray> planes;
   std::vector<model::Decomposition> expected;
+  int64_t saturations = 0;  // 9/7 words that the fixed-point model saturates, so CLIP is expected
   std::vector<std::vector<double>> expected97;  // by cursor slot
   bool solved = false;
   std::vector<SampleBeat> beats;
@@ -148,6 +149,7 @@ struct Tile {
   uint64_t first_sample_cycle = 0;
   uint64_t last_sample_cycle = 0;
   uint64_t last_coef_cycle = 0;
+  unsigned clip_events = 0;
 
   unsigned components() const { return spec.format == kFormatMono ? 1 : 3; }
 };
@@ -193,6 +195,9 @@ void fill_plane(model::SampleArray& plane, const TileSpec& spec, Rng& rng) {
         }
         case Pattern::Ramp:
           value = low + static_cast<int32_t>((x * 37 + y * 11) % (int64_t(high) - low + 1));
+          break;
+        case Pattern::Flat:
+          value = high * 3 / 4;
           break;
       }
       plane.at(x, y) = std::min(high, std::max(low, value));
@@ -241,11 +246,14 @@ TilePtr make_tile(const TileSpec& spec, Rng& rng, const std::string& note = "") 
     model::SampleArray plane(component_rect(spec, c));
     fill_plane(plane, spec, rng);
     if (spec.filter == kFilter53) tile->expected.push_back(model::forward_53(plane, spec.levels));
-    // Words beyond the sample range saturate, which only the fixed-point model does
-    if (fixed_point) {
+    // CLIP of every 9/7 tile follows the fixed-point model's saturations. Words beyond the sample
+    // range saturate, which only that model does, so it also gives their coefficients.
+    if (spec.filter == kFilter97) {
       model::SampleArray words = plane;
       for (int32_t& value : words.values) value = model::saturate(value * (int64_t{1} << fraction), kSampleW);
-      tile->expected.push_back(model::forward_97(words, spec.levels));
+      model::Decomposition decomposition = model::forward_97(words, spec.levels);
+      tile->saturations += decomposition.saturated;
+      if (fixed_point) tile->expected.push_back(std::move(decomposition));
     }
     tile->planes.push_back(std::move(plane));
   }
@@ -567,7 +575,6 @@ class Sink : public fj::Agent {
       : top_(top), checker_(checker), rng_(rng), traffic_(traffic), accepted_(accepted) {}
 
   ErrorTable errors;
-  std::map<unsigned, unsigned> clip_events;  // by channel
 
   size_t tiles_done() const { return coef_tile_; }
   size_t tile_outs() const { return tile_out_next_; }
@@ -595,13 +602,21 @@ class Sink : public fj::Agent {
                        top_.tile_in_ready, top_.sample_ready, top_.tile_out_valid, top_.coef_valid);
       return;
     }
-    if (top_.tile_out_valid && top_.tile_out_ready) take_tile_out(tick);
-    if (top_.coef_valid && top_.coef_ready) take_coef(tick);
+    // A tile's clip event comes after its tile_out and before the next one
     if (top_.event_valid) {
       checker_.check(top_.event_bits == 1u << kClipBit, "dwt: event bits 0x%02x, not clip alone",
                      unsigned(top_.event_bits));
-      ++clip_events[top_.event_channel];
+      if (tile_out_next_ == 0 || tile_out_next_ > accepted_.size()) {
+        checker_.error("dwt: clip event on channel %u with no tile out", unsigned(top_.event_channel));
+      } else {
+        Tile& tile = *accepted_[tile_out_next_ - 1];
+        checker_.check(top_.event_channel == tile.channel, "dwt: tile %zu (%s): clip event on channel %u, not %u",
+                       tile_out_next_ - 1, tile.name.c_str(), unsigned(top_.event_channel), tile.channel);
+        ++tile.clip_events;
+      }
     }
+    if (top_.tile_out_valid && top_.tile_out_ready) take_tile_out(tick);
+    if (top_.coef_valid && top_.coef_ready) take_coef(tick);
   }
 
   void reset() override {
@@ -762,7 +777,6 @@ struct Bench {
     }
     const size_t first = source.accepted.size();
     const uint64_t start = sim.cycle();
-    sink.clip_events.clear();
     source.last_progress = start;
     sink.last_progress = start;
     bool stuck = false;
@@ -793,16 +807,14 @@ struct Bench {
     // nothing more may come out
     sim.step(200);
 
-    // one clip event for each tile driven into saturation, on the tile's channel
-    std::map<unsigned, unsigned> expected;
-    for (const TilePtr& tile : tiles)
-      if (tile->spec.filter == kFilter97 && tile->spec.overdrive > 0) ++expected[tile->channel];
-    for (unsigned channel = 0; channel < 8; ++channel) {
-      const unsigned want = expected.count(channel) ? expected[channel] : 0;
-      const unsigned seen = sink.clip_events.count(channel) ? sink.clip_events[channel] : 0;
-      sim.check(seen == want, "dwt: %s: %u clip events on channel %u, expected %u", what, seen, channel, want);
+    // one clip event for each tile with a saturated 9/7 word, on the tile's channel, and none for the others
+    for (const TilePtr& tile : tiles) {
+      const unsigned expected = tile->saturations > 0 ? 1 : 0;
+      sim.check(tile->clip_events == expected,
+                "dwt: %s: tile %s on channel %u: %u clip events, expected %u (%" PRId64
+                " saturated words in the model)",
+                what, tile->name.c_str(), tile->channel, tile->clip_events, expected, tile->saturations);
     }
-    sink.clip_events.clear();
     tiles_run += tiles.size();
     samples_run += samples;
     std::printf("dwt: %s: %zu tiles, %" PRIu64 " samples, %" PRIu64 " cycles\n", what, tiles.size(), samples,
@@ -918,6 +930,48 @@ int main(int argc, char** argv) {
     sink.errors.print();
   };
 
+  // 9/7 tiles at odd origins, first after power-up, so that every level starts its rows and columns
+  // from the seed's random state. A tile at x0 and y0 of 1 modulo 32 starts odd on all five levels.
+  // A flat tile at three quarters of full scale, shifted three bits beyond the sample range, keeps
+  // every result in range, while results outside the tile, which the steps compute and discard,
+  // would saturate. Shifted one bit further it saturates, and so do the few words that lift a
+  // one-sample column doubled on level 5 of the 50 x 30 tile. The short run takes the first two tiles.
+  auto odd_origins = [&](bool small) {
+    Rng draw = sim.rng().fork(5);
+    source.traffic = Traffic{0.0, 0.1, 0.2, 0.1, false};
+    auto at = [](TileSpec spec, int64_t x0, int64_t y0) {
+      spec.x0 = x0;
+      spec.y0 = y0;
+      spec.filter = kFilter97;
+      return spec;
+    };
+    auto flat = [&](int64_t width, int64_t height, Format format, int levels, int parity, int overdrive) {
+      TileSpec spec = spec_of(draw, width, height, format, levels, Pattern::Flat, 8, parity);
+      spec.filter = kFilter97;
+      spec.overdrive = overdrive;
+      return spec;
+    };
+    const int64_t odd = 1 + 32 * static_cast<int64_t>(draw.below(64));
+    std::vector<TilePtr> tiles;
+    tiles.push_back(
+        make_tile(at(spec_of(draw, 9, 6, kFormatYuv444, 1, Pattern::Random, 9, 0), 3, 2), draw, "power-up"));
+    tiles.push_back(make_tile(flat(21, 9, kFormatMono, 2, 2, 3), draw, "flat"));
+    if (!small) {
+      tiles.push_back(make_tile(at(spec_of(draw, 65, 37, kFormatMono, 5, Pattern::Checker, 12, 0), odd, odd), draw));
+      tiles.push_back(
+          make_tile(at(spec_of(draw, 47, 35, kFormatYuv422, 4, Pattern::Random, 10, 0), odd + 32, odd), draw));
+      tiles.push_back(make_tile(flat(9, 6, kFormatYuv444, 1, 1, 3), draw, "flat"));
+      tiles.push_back(make_tile(flat(35, 11, kFormatYuv444, 1, 0, 3), draw, "flat"));
+      tiles.push_back(make_tile(flat(27, 13, kFormatYuv422, 3, 3, 3), draw, "flat"));
+      tiles.push_back(make_tile(flat(33, 19, kFormatMono, 4, 1, 3), draw, "flat"));
+      tiles.push_back(make_tile(flat(43, 21, kFormatMono, 4, 2, 3), draw, "flat"));
+      tiles.push_back(make_tile(at(flat(50, 34, kFormatMono, 5, 0, 3), odd, odd), draw, "flat"));
+      tiles.push_back(make_tile(at(flat(50, 30, kFormatMono, 5, 0, 3), odd, odd), draw, "saturating flat"));
+      tiles.push_back(make_tile(flat(24, 10, kFormatMono, 3, 3, 4), draw, "saturating flat"));
+    }
+    bench.run(tiles, "odd origins from power-up");
+  };
+
   sim.reset(10);
 
   // +line_cost=1: intake cost per line on tiles at the origin, where every line is whole words, then
@@ -993,9 +1047,10 @@ int main(int argc, char** argv) {
     return sim.finish();
   }
 
-  // +short=1: two small tiles, then one reset in mid-tile and a tile from the first
-  // cycle after it
+  // +short=1: the first two tiles at odd origins, three small tiles, then one reset in mid-tile
+  // and a tile from the first cycle after it
   if (short_run) {
+    odd_origins(true);
     traffic(0.1, 0.1, 0.2, 0.1);
     std::vector<TilePtr> tiles;
     tiles.push_back(make_tile(spec_of(rng, 33, 17, kFormatYuv422, 2, Pattern::Ramp, 12, 1), rng));
@@ -1006,6 +1061,8 @@ int main(int argc, char** argv) {
     report();
     return sim.finish();
   }
+
+  odd_origins(false);
 
   // widths 1 to 1024, each with a listed height, every level count, odd and even origins
   {

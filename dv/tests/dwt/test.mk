@@ -8,7 +8,7 @@ dwt_unit_CYCLES := 1700000
 dwt_unit_ARGS   :=
 
 # The short case alone, with its own watchdog
-$(eval $(call short_test,dwt_unit,14000))
+$(eval $(call short_test,dwt_unit,15000))
 
 # Intake cost per line of narrow tiles, the 1.9 samples per cycle floor, and multi-tile frames
 TESTS += dwt_rate
