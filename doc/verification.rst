@@ -143,7 +143,9 @@ Tests
        pass and every record field, with six coders busy, random blocks of
        every size and kind, jobs of one plane to whole blocks, write
        responses delayed, and the done report only after every response.
-       ``coder_job_overlap`` offers jobs early, ``coder_throughput`` checks
+       ``coder_job_overlap`` offers jobs early, and on its seeds a coder holds
+       two jobs of one block, which share the block's record, while the later
+       job writes its fields. ``coder_throughput`` checks
        every job's rate against 90% of its bound, ``coder_small_buffer``
        builds fj_mq with 24 pages and checks the kept prefix, and
        ``coder_gap`` measures the start of the next job (at most 16 cycles
@@ -362,6 +364,11 @@ with coverage over all its seeds and must run on an existing build, and any
 larger test or new model build goes in only where an equal cost leaves CI (a
 shorter case, fewer seeds of a covered test, ``-O0`` for a model whose runs
 are short) or runs under ``make test-full``.
+
+A seed of ``coder_job_overlap`` takes 56 to 65 CPU seconds with coverage
+(``make test COVERAGE=1 TESTS=coder_job_overlap``, seeds 1 to 4 and 12), so
+it runs two seeds in CI, about two CPU minutes. A third or fourth seed would
+go past the room a test may add.
 
 Coverage
 --------
@@ -1010,7 +1017,8 @@ what the short case needs, so a hung mutant ends within about twice the
 test's own run time on any machine. The table gives the catching tests first,
 with the needs of bbc90d5 in ``make test`` (``rate_unit``'s with the 12-stage
 slope test). The other CI tests follow, with the needs of aed436f
-in ``make test TESTS=<test>``.
+in ``make test TESTS=<test>`` (``coder_job_overlap`` on its seeds 4 and 12,
+on 76a2fc7).
 
 .. list-table::
    :header-rows: 1
@@ -1082,7 +1090,7 @@ in ``make test TESTS=<test>``.
      - 1,445
      - 3,000
    * - ``coder_job_overlap``
-     - 169,332
+     - 189,954
      - 350,000
      - none
      -

@@ -282,6 +282,9 @@ struct Burst {
   uint64_t due = 0;
   int owner_block = -1;
   int owner_job = -1;
+  // job whose record fields the burst's data wrote, where its data has reached one
+  int writer_block = -1;
+  int writer_job = -1;
 };
 
 struct AllocEntry {
@@ -681,7 +684,7 @@ class Bench : public fj::Agent {
         if (!((strobe >> byte) & 1)) continue;
         const uint64_t addr = beat_addr + byte;
         const uint8_t value = static_cast<uint8_t>(get_bits(top_.mem_w_data, byte * 8, 8));
-        check_write(burst.tag, addr, value);
+        check_write(burst, addr, value);
         if (addr < kMemBytes) memory_[addr] = value;
       }
       burst.beats_done++;
@@ -705,7 +708,7 @@ class Bench : public fj::Agent {
     }
   }
 
-  void check_write(int tag, uint64_t addr, uint8_t value);
+  void check_write(Burst& burst, uint64_t addr, uint8_t value);
 
   // Coded-area space
   void drive_alloc(const fj::Tick& tick) {
@@ -938,38 +941,57 @@ class Bench : public fj::Agent {
   Throughput perf_[kPerfSets];
 };
 
-// Which job of which block owns a record byte that coder `tag` writes
-void Bench::check_write(int tag, uint64_t addr, uint8_t value) {
+// Which job of which block owns a record byte that a coder writes. A coder can hold two jobs of
+// one block, and they share its record, so the byte goes to the held job whose field it is.
+void Bench::check_write(Burst& burst, uint64_t addr, uint8_t value) {
+  const int tag = burst.tag;
   auto complain = [&](const char* what) {
     if (outside_errors_++ < 10)
       sim_.error("coder %d writes 0x%02x at 0x%" PRIx64 ": %s", tag, value, addr, what);
   };
   if (tag >= kCoders) return complain("bad tag");
 
+  const Block* block = nullptr;
+  uint64_t record = 0;
   for (const auto& held : in_flight_[tag]) {
-    const Block& block = blocks_[held.first];
-    const Job& job = block.jobs[held.second];
+    const Job& job = blocks_[held.first].jobs[held.second];
     if (addr < job.record_addr || addr >= job.record_addr + kRecordBytes) continue;
-    const int offset = static_cast<int>(addr - job.record_addr);
-    const bool last = job.last_job;
+    block = &blocks_[held.first];
+    record = job.record_addr;
+  }
+  if (block) {
+    const int offset = static_cast<int>(addr - record);
+    auto held_job = [&](auto owns) {
+      for (const auto& held : in_flight_[tag]) {
+        if (&blocks_[held.first] != block || !owns(block->jobs[held.second])) continue;
+        burst.writer_block = held.first;
+        burst.writer_job = held.second;
+        return true;
+      }
+      return false;
+    };
     if (offset < kRecordJobOffset) {
-      if (!last) complain("record header written by a job that is not the last");
+      if (!held_job([](const Job& job) { return job.last_job != 0; }))
+        complain("record header written by a job that is not the last");
       return;
     }
     // words of jobs beyond the job count, entries beyond the pass count and the
     // reserved tail are not defined, so writes there are not checked
     if (offset < kRecordPassOffset) {
       const int field = (offset - kRecordJobOffset) / 4;
-      if (field == static_cast<int>(job.job_index)) return;
-      if (field >= static_cast<int>(block.jobs.size())) return;
-      return complain("coded-area address field of another job");
+      if (field >= static_cast<int>(block->jobs.size())) return;
+      if (!held_job([&](const Job& job) { return static_cast<int>(job.job_index) == field; }))
+        complain("coded-area address field of another job");
+      return;
     }
     if (offset < kRecordReservedOffset) {
       const int pass = (offset - kRecordPassOffset) / 8;
-      const Expected e = expected_of(block, job);
-      if (pass >= e.first_pass && pass < e.first_pass + e.count) return;
-      if (pass >= block.coded_passes) return;
-      return complain("pass entry of another job");
+      if (pass >= block->coded_passes) return;
+      if (!held_job([&](const Job& job) {
+            const Expected e = expected_of(*block, job);
+            return pass >= e.first_pass && pass < e.first_pass + e.count;
+          }))
+        complain("pass entry of another job");
     }
     return;
   }
@@ -982,13 +1004,17 @@ void Bench::check_write(int tag, uint64_t addr, uint8_t value) {
   complain("outside every coded area and the records of the coder's jobs");
 }
 
-// Writes of one job: everything that coder wrote into the job's record or data area
+// Writes of one job: everything that coder wrote into the job's data area, and its writes into
+// the record. A record burst whose data has not yet reached a field of a job is left to another
+// job of the block that the coder still holds.
 bool Bench::attribute_writes(Block& block, int j, int coder, uint64_t data_addr, uint64_t data_span,
                              uint64_t first_valid, bool* any_error) {
   const Job& job = block.jobs[j];
   bool ok = true;
   *any_error = false;
   int count = 0;
+  bool block_held = false;
+  for (const auto& held : in_flight_[coder]) block_held = block_held || held.first == block.id;
   for (size_t i = 0; i < bursts_.size(); i++) {
     Burst& burst = bursts_[i];
     if (burst.tag != coder || burst.owner_block != -1) continue;
@@ -996,6 +1022,8 @@ bool Bench::attribute_writes(Block& block, int j, int coder, uint64_t data_addr,
     const bool in_record = burst.addr < job.record_addr + kRecordBytes && end > job.record_addr;
     const bool in_data = data_span && burst.addr < data_addr + data_span && end > data_addr;
     if (!in_record && !in_data) continue;
+    if (!in_data && (burst.writer_block >= 0 ? burst.writer_block != block.id || burst.writer_job != j : block_held))
+      continue;
     burst.owner_block = block.id;
     burst.owner_job = j;
     count++;

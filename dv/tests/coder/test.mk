@@ -30,11 +30,13 @@ coder_short_BUILD_AS := coder_unit
 
 # Jobs offered to a coder whenever its job ready is high, before the last job is done.
 # This and the throughput run check no reset behaviour, so Verilator alone runs them.
+# On seeds 4 and 12 a coder holds two jobs of one block while the later one writes its
+# record. A seed takes about a CPU minute with coverage, so CI runs these two only.
 TESTS += coder_job_overlap
 coder_job_overlap_TOP    := fj_coder_tb
 coder_job_overlap_F      := dv/tests/coder/tb.f
 coder_job_overlap_CPP    := $(CODER_CPP)
-coder_job_overlap_SEEDS  := 1
+coder_job_overlap_SEEDS  := 4 12
 coder_job_overlap_CYCLES := 350000
 coder_job_overlap_ARGS   := +mode=overlap $(CODER_X_ALLOW)
 coder_job_overlap_SIMULATORS := verilator
