@@ -407,24 +407,13 @@ test-long:
 test-full:
 	@$(MAKE) --no-print-directory -f $(THIS_MAKEFILE) TEST_FULL=1 test
 
+# Every run's verdict against the expected failures. A failing run is XFAIL only where an entry
+# lists its test, simulator and seed and every failure line it printed matches the entry's check.
+REGISTERED_TESTS = $(filter-out %_FOURSTATE FOURSTATE,$(patsubst %_SEEDS,%,$(filter %_SEEDS,$(.VARIABLES))))
+
 test-report: $(SCHEDULED_RESULTS)
-	@listed=" $$(awk '!/^[[:space:]]*(#|$$)/ {print $$1}' $(EXPECTED_FAILURES) 2>/dev/null | tr '\n' ' ') "; \
-	passed=0; failed=0; expected=0; \
-	for result in $(TEST_RESULTS); do \
-	  line=$$(cat $$result); set -- $$line; \
-	  case "$$listed" in *" $$2 "*|*" $$2:$$3 "*) known=1 ;; *) known=0 ;; esac; \
-	  if [ "$$1" = PASS ]; then \
-	    passed=$$((passed + 1)); echo "$$line"; \
-	    [ $$known = 0 ] || echo "  note: $$2 is listed in $(EXPECTED_FAILURES) but passed"; \
-	  elif [ $$known = 1 ]; then \
-	    expected=$$((expected + 1)); echo "XFAIL$${line#FAIL}"; \
-	  else \
-	    failed=$$((failed + 1)); echo "$$line ($$(dirname $$result))"; \
-	  fi; \
-	done; \
-	echo "$$expected expected failures"; \
-	echo "$$passed passed, $$failed failed"; \
-	[ $$failed = 0 ]
+	@$(PYTHON) dv/harness/expected_failures.py --list $(EXPECTED_FAILURES) --tests "$(REGISTERED_TESTS)" \
+	  $(TEST_RESULTS)
 
 # Coverage
 #

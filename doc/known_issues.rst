@@ -3,7 +3,8 @@ Known issues
 
 This is the one list of what is missing, failing or below target. Each entry
 is one line and a reason. A failing test listed here is also in
-``dv/tests/expected_failures.txt``, so it keeps running without failing CI.
+``dv/tests/expected_failures.txt`` with the seeds and the check that fail, so
+it keeps running, and any other failure of it fails the report.
 
 Features not built
 ------------------
@@ -28,18 +29,25 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``perf_lossy4`` (outside CI)
-     - Four 9/7 channels with two frames each and a common slot cap of 2
-       reach 1.643 input samples per cycle against 1.75 (see the throughput
-       target below).
-   * - ``perf_fairness``, ``multi_fairness`` (outside CI)
-     - A weight-1 channel is 9.53% off its weight share of coder engine
-       cycles in the worst 256-block window (limit 5%), and 14.9% off by coded
-       beats (``multi_fairness``) on an earlier revision. ``perf_fairness``
-       also reports that 15 of 1,933,412 engine cycles fell while a coder's
-       engines held two jobs, which its monitor cannot give to a channel. See
-       the fairness target below.
-   * - ``top_lossy_targets``, ``top_lossy_figures`` (outside CI)
+   * - ``perf_lossy4`` seed 1 (outside CI)
+     - Fails on its throughput check only. Four 9/7 channels with two frames
+       each and a common slot cap of 2 reach 1.654 input samples per cycle
+       against 1.75 on this revision's RTL, with every codestream byte-equal
+       with the model (see the throughput target below).
+   * - ``perf_fairness`` seed 1 (outside CI)
+     - Fails on its two fairness checks only. On this revision's RTL a
+       weight-1 channel is 8.61% off its weight share of coder engine cycles
+       in the worst 256-block window (limit 5%), and 18 of 1,979,928 engine
+       cycles fell while a coder's engines held two jobs, which its monitor
+       cannot give to a channel. Every codestream is byte-equal with the
+       model. See the fairness target below.
+   * - ``multi_fairness`` seed 1 (outside CI)
+     - Fails on its fairness check only. On this revision's RTL a weight-1
+       channel gets 14.7% more than its weight share of coded beats in the
+       worst 256-block window (limit 5%), and all 68 codestreams are
+       byte-equal with the model and decoded exactly by ffmpeg.
+   * - ``top_lossy_targets`` seeds 1, 5, 6, 7 and 8, ``top_lossy_figures``
+       seeds 4, 6 and 8 (outside CI)
      - Both check each frame rather than the mean. On this revision's RTL
        ``top_lossy_targets`` seeds 2, 3 and 4 pass, and seeds 1, 5, 6, 7 and
        8 fail only on the fill at 10:1 of their own frame (96.42, 96.92,
@@ -52,8 +60,10 @@ Failing tests
        On this revision's RTL ``top_lossy_figures`` seeds 5 and 7 pass, and
        seeds 4 and 8 fail only on those frames (1.110 dB at 10:1 and 0.512
        dB at 4:1), with every codestream byte-equal with the model. Seeds 1,
-       2, 3 and 6 take about an hour of CPU each and had not finished when
-       this list was written.
+       2, 3 and 6 take about an hour of CPU each and were not run on this
+       revision. The entry of seed 6 names only the PSNR miss that the model
+       gives (0.614 dB at 20:1), so any other failure of that seed fails the
+       report.
 
 Targets and checks not met or not run
 -------------------------------------
@@ -68,31 +78,29 @@ Targets and checks not met or not run
      - Missed with two frames per channel (second attempt). On four channels
        of 128 x 96 9/7 frames with ICT, five levels, 64x64 blocks and 10:1
        budgets, every codestream checked against the model, the block reaches
-       1.628 input samples per cycle on 6d790af and 1.643 with slots freed at
-       the last fetch (``make test-full TESTS=perf_lossy4``). Read-back
-       waits for a slot 60.9% and then 43.4% of the run. The front end
-       limits it: ingest and the transform are busy 82.3% of the run at two
-       samples a cycle, admission holds a tile waiting for ingest 72.1% of
-       it, and the front end has no tile for 13.9% of it at the start and
-       the end, while the coders and back end drain the last frames. The
-       coders (all six busy 7.1%, all idle 33.9%), DRAM (49.3% read and
-       25.2% write beats) and the back end (rate control busy 8.3%, the
-       packet builder 0.4%) are not saturated. With two frames per channel
+       1.654 input samples per cycle on this revision's RTL (``make test-full
+       TESTS=perf_lossy4``). Read-back waits for a slot 45.3% of the run. The
+       front end limits it: ingest and the transform are busy 82.9% of the
+       run at two samples a cycle, admission holds a tile waiting for ingest
+       72.5% of it, and the front end has no tile for 13.9% of it at the
+       start and the end, while the coders and back end drain the last
+       frames. The coders (all six busy 7.2%, all idle 34.4%), DRAM (49.6%
+       read and 25.4% write beats) and the back end (rate control busy 8.2%,
+       the packet builder 0.4%) are not saturated. With two frames per channel
        the start and end alone take more than the 12.5% the target leaves.
        An earlier run with four frames per channel and the reset common cap
        of 8 reached 1.775 (656fac8).
    * - fairness target at the top level
      - Missed (second attempt). With eight backlogged channels weighted
        1:1:2:2:4:4:8:8, a common cap of 2 and a job cap of 2500, the worst
-       256-block window gives a weight-1 channel 9.53% more than its weight
-       share of coder engine cycles (``make test-full TESTS=perf_fairness``,
-       862 windows), against 12.74% before slots were freed at the last fetch
-       (6d790af). Over the whole run the weight-8 channels get 26.25 and
-       26.50% against 26.67%, and by the scheduler's estimated work the worst
-       window is 4.82% off. Read-back still waits for a slot 91.8% of the run
-       (92.1% before): a block's jobs run one after another from its slot, so
-       with four slots per channel the weight-8 channels cannot always keep a
-       job ready, and dispatch gives their share to others. The scheduler's
+       256-block window gives a weight-1 channel 8.61% more than its weight
+       share of coder engine cycles on this revision's RTL (``make test-full
+       TESTS=perf_fairness``, 871 windows). Over the whole run the weight-8
+       channels get 26.39 and 26.29% against 26.67%, and by the scheduler's
+       estimated work the worst window is 3.85% off. Read-back still waits
+       for a slot 91.0% of the run: a block's jobs run one after another from
+       its slot, so with four slots per channel the weight-8 channels cannot
+       always keep a job ready, and dispatch gives their share to others. The scheduler's
        own test meets the target (``sched_fairness``, 2.53% worst).
    * - rate target (mean fill at least 97% at 10:1)
      - Met on the means in the model, whose codestreams the RTL matches byte
@@ -215,11 +223,13 @@ Runs outside CI
        with the same rate control before its retiming: ``top_lossless``
        seeds 1 to 6 passed. With the 9/7 runs added, ``multi_isolation``
        passed on aed436f's RTL. ``perf_lossy4``, ``perf_fairness`` and
-       ``multi_small_blocks`` ran on earlier revisions, and
-       ``multi_sample_blocks`` on 6d790af. Not run on this revision:
-       ``top_lossy_figures`` seeds 1, 2, 3 and 6, ``top_lossless``, ``top_corners``,
-       ``top_trim``, ``multi_drops``, ``multi_parts``, ``multi_features``,
-       the ``perf_*`` measurements and the other seeds of ``top_blockpath``.
+       ``multi_fairness`` ran on this revision's RTL and fail on their
+       targets only (as above). ``multi_small_blocks`` ran on an earlier
+       revision, and ``multi_sample_blocks`` on 6d790af. Not run on this
+       revision: ``top_lossy_figures`` seeds 1, 2, 3 and 6, ``top_lossless``,
+       ``top_corners``, ``top_trim``, ``multi_drops``, ``multi_parts``,
+       ``multi_features``, ``perf_lossless4``, ``perf_lossless1``,
+       ``perf_lossy1`` and the other seeds of ``top_blockpath``.
    * - measurement runs
      - Throughput and fairness tests run on one seed, in Verilator only. The
        activity monitor of ``dv/tests/perf`` has its own fj_top build and

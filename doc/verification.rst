@@ -370,6 +370,30 @@ A seed of ``coder_job_overlap`` takes 56 to 65 CPU seconds with coverage
 it runs two seeds in CI, about two CPU minutes. A third or fourth seed would
 go past the room a test may add.
 
+Expected failures
+-----------------
+
+A test that fails today stays in the suite and is listed in
+``dv/tests/expected_failures.txt``, one entry a line, for example::
+
+   top_lossy_targets seeds=1,5,6,7,8 check="10:1: mean fill * misses 97%" reason
+
+An entry names the test, optionally one simulator (``top_short:fourstate``),
+the seeds and the check it is listed for. The check is a fixed part of the
+failure message, in which ``*`` stands for any text. ``make test-report``
+shows a failing run as XFAIL only when an entry covers its test, simulator
+and seed, the run ended on its own FAIL line with every error printed (the
+harness prints ten), and each error line contains the check of such an entry.
+Any other failure of a listed test fails the report, as does every failing run
+of a seed that is not listed, so a byte that differs from the model, a
+watchdog or an assertion is never hidden behind a target that is missed on the
+same run. A listed seed that passes is noted in the report. A check of
+``.ci/run`` is listed as ``make:<step>`` with a check and no seeds, and the
+step is XFAIL only when every line of its output that starts with FAIL, ERROR
+or %Error contains the check. A line that does not parse, or that names a test
+that is not registered, fails the report and CI. Every entry stands in
+doc/known_issues.rst with its seeds.
+
 Coverage
 --------
 

@@ -41,7 +41,7 @@ model's reconstruction, and no codestream exceeds its budget.
 
 The rate and quality targets are met on the means in the model, which the
 RTL matches. The throughput target is missed with two frames per channel
-(1.643 samples per cycle, limited by the front end), and the fairness target
+(1.654 samples per cycle, limited by the front end), and the fairness target
 is missed at the top level although the scheduler's own test meets it.
 Synthesis of the whole design meets 575 MHz by 63 ps with the units kept as
 modules, and every unit's wrapper met it with 100 ps to spare in its last
@@ -91,13 +91,13 @@ with `make test-full`.
 | Block coder, top three planes and 10:1 pass mix | 95.5% and 98.5% of the bound | `make test TESTS=coder_throughput` |
 | Start of a coder's next job after the last coefficient | 2.9 cycles on average, 10 at most (bound 16) | `make test TESTS=coder_gap` |
 | Dispatch shares, weights 1:1:2:2:4:4:8:8, every 256-block window | worst 2.53% off (target 5%) | `make test TESTS=sched_fairness` |
-| Coder engine cycles at the top level, same weights, every 256-block window | worst 9.53% off (target 5%), 12.74% before slots were freed at the last fetch | `make test-full TESTS=perf_fairness` |
+| Coder engine cycles at the top level, same weights, every 256-block window | worst 8.61% off (target 5%) | `make test-full TESTS=perf_fairness` |
 | Rate decision, three components, 400-cycle latency | 183 to 197 cycles per block over the three reads of a trimmed frame | `make test TESTS=rate_unit` |
 | Packet builder | 11.9 to 12.0 bytes per cycle, 67 header cycles per 64x64 block | `make test TESTS=t2_unit` |
 | Output stage | 16.0 bytes per cycle | `make test TESTS=out_unit` |
 | ffmpeg against the model's reconstruction, 55 model codestreams of 9/7 frames | within 0.026 dB | `make test TESTS=top_lossy_model` |
-| Whole block, four 9/7 channels, 128x96 frames, five levels, 10:1, two frames per channel | 1.643 input samples per cycle (1.628 before slots were freed at the last fetch), target 1.75 | `make test-full TESTS=perf_lossy4` |
-| Read-back waiting for a slot in the same run | 43.4% of the run (60.9% before) | `make test-full TESTS=perf_lossy4` |
+| Whole block, four 9/7 channels, 128x96 frames, five levels, 10:1, two frames per channel | 1.654 input samples per cycle, target 1.75 | `make test-full TESTS=perf_lossy4` |
+| Read-back waiting for a slot in the same run | 45.3% of the run | `make test-full TESTS=perf_lossy4` |
 | Whole block, one 5/3 channel | 1.231 input samples per cycle | `make test-full TESTS=perf_lossless1` |
 | Fill at 10:1 after the threshold settles, small test frames (model) | 97.09% on average (target 97%) | `make test TESTS=top_lossy_model RUN_ARGS=+figures=1` |
 | Fill at 10:1, 352x288 and 512x288 test frames (model) | 98.81% on average | `make test TESTS=top_lossy_model RUN_ARGS=+figures=large` |
@@ -199,7 +199,8 @@ which is set to about twice what its longest seed needs.
 
 `.ci/run` prints the wall time and CPU minutes of each step and ends with one
 line `N passed, N failed` over the steps. A step listed as `make:<step>` in
-`dv/tests/expected_failures.txt` is a known failing check, shown as XFAIL.
+`dv/tests/expected_failures.txt` is a known failing check, shown as XFAIL when
+every failure line it prints matches the entry's check.
 CI aims at half an hour on eight cores and must finish within 100 minutes on
 two. `.ci/run` from a clean clone with an empty HOME and a cold compiler cache
 took 27.4 minutes and 157 CPU minutes on eight cores (e8b9f0c, with other
