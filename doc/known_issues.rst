@@ -58,12 +58,10 @@ Failing tests
        (testsrc_512x288_gray8 1.11 dB at 10:1, zoneplate_512x288_gray12
        0.61 dB at 20:1, colorspectrum_256x160 0.51 dB at 4:1).
        On this revision's RTL ``top_lossy_figures`` seeds 5 and 7 pass, and
-       seeds 4 and 8 fail only on those frames (1.110 dB at 10:1 and 0.512
-       dB at 4:1), with every codestream byte-equal with the model. Seeds 1,
-       2, 3 and 6 take about an hour of CPU each and were not run on this
-       revision. The entry of seed 6 names only the PSNR miss that the model
-       gives (0.614 dB at 20:1), so any other failure of that seed fails the
-       report.
+       seeds 4, 6 and 8 fail only on those frames (1.110 dB at 10:1, 0.614
+       dB at 20:1 and 0.512 dB at 4:1), with every codestream byte-equal with
+       the model. Seeds 1, 2 and 3 take about an hour of CPU each and were not
+       run on this revision.
 
 Targets and checks not met or not run
 -------------------------------------
@@ -219,14 +217,14 @@ Runs outside CI
      - On this revision's RTL: ``top_lossy_targets`` seeds 1 to 8 (as
        above), ``top_lossy_tiles``, ``top_lossy`` seeds 2 to 6,
        ``top_blockpath`` seed 2 and ``multi_mixed``, which passed, and
-       ``top_lossy_figures`` seeds 4, 5, 7 and 8 (as above). On aed436f,
+       ``top_lossy_figures`` seeds 4 to 8 (as above). On aed436f,
        with the same rate control before its retiming: ``top_lossless``
        seeds 1 to 6 passed. With the 9/7 runs added, ``multi_isolation``
        passed on aed436f's RTL. ``perf_lossy4``, ``perf_fairness`` and
        ``multi_fairness`` ran on this revision's RTL and fail on their
        targets only (as above). ``multi_small_blocks`` ran on an earlier
        revision, and ``multi_sample_blocks`` on 6d790af. Not run on this
-       revision: ``top_lossy_figures`` seeds 1, 2, 3 and 6, ``top_lossless``,
+       revision: ``top_lossy_figures`` seeds 1, 2 and 3, ``top_lossless``,
        ``top_corners``, ``top_trim``, ``multi_drops``, ``multi_parts``,
        ``multi_features``, ``perf_lossless4``, ``perf_lossless1``,
        ``perf_lossy1`` and the other seeds of ``top_blockpath``.
