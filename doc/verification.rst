@@ -147,7 +147,9 @@ Tests
        pass and every record field, with six coders busy, random blocks of
        every size and kind, jobs of one plane to whole blocks, write
        responses delayed, and the done report only after every response.
-       ``coder_job_overlap`` offers jobs early, ``coder_throughput`` checks
+       ``coder_job_overlap`` offers jobs early, and on its seeds a coder holds
+       two jobs of one block, which share the block's record, while the later
+       job writes its fields. ``coder_throughput`` checks
        every job's rate against 90% of its bound, ``coder_small_buffer``
        builds fj_mq with 24 pages and checks the kept prefix, and
        ``coder_gap`` measures the start of the next job (at most 16 cycles
@@ -366,6 +368,35 @@ with coverage over all its seeds and must run on an existing build, and any
 larger test or new model build goes in only where an equal cost leaves CI (a
 shorter case, fewer seeds of a covered test, ``-O0`` for a model whose runs
 are short) or runs under ``make test-full``.
+
+A seed of ``coder_job_overlap`` takes 56 to 65 CPU seconds with coverage
+(``make test COVERAGE=1 TESTS=coder_job_overlap``, seeds 1 to 4 and 12), so
+it runs two seeds in CI, about two CPU minutes. A third or fourth seed would
+go past the room a test may add.
+
+Expected failures
+-----------------
+
+A test that fails today stays in the suite and is listed in
+``dv/tests/expected_failures.txt``, one entry a line, for example::
+
+   top_lossy_targets seeds=1,5,6,7,8 check="10:1: mean fill * misses 97%" reason
+
+An entry names the test, optionally one simulator (``top_short:fourstate``),
+the seeds and the check it is listed for. The check is a fixed part of the
+failure message, in which ``*`` stands for any text. ``make test-report``
+shows a failing run as XFAIL only when an entry covers its test, simulator
+and seed, the run ended on its own FAIL line with every error printed (the
+harness prints ten), and each error line contains the check of such an entry.
+Any other failure of a listed test fails the report, as does every failing run
+of a seed that is not listed, so a byte that differs from the model, a
+watchdog or an assertion is never hidden behind a target that is missed on the
+same run. A listed seed that passes is noted in the report. A check of
+``.ci/run`` is listed as ``make:<step>`` with a check and no seeds, and the
+step is XFAIL only when every line of its output that starts with FAIL, ERROR
+or %Error contains the check. A line that does not parse, or that names a test
+that is not registered, fails the report and CI. Every entry stands in
+doc/known_issues.rst with its seeds.
 
 Coverage
 --------
@@ -1015,7 +1046,8 @@ test's own run time on any machine. The table gives the catching tests first,
 with the needs of bbc90d5 in ``make test`` (``rate_unit``'s with the 12-stage
 slope test, and ``dwt_unit``'s with its odd-origin tiles from power-up, in
 ``make test TESTS="dwt_unit dwt_short"``). The other CI tests follow, with the
-needs of aed436f in ``make test TESTS=<test>``.
+needs of aed436f in ``make test TESTS=<test>`` (``coder_job_overlap`` on its
+seeds 4 and 12, on 76a2fc7).
 
 .. list-table::
    :header-rows: 1
@@ -1087,7 +1119,7 @@ needs of aed436f in ``make test TESTS=<test>``.
      - 1,445
      - 3,000
    * - ``coder_job_overlap``
-     - 169,332
+     - 189,954
      - 350,000
      - none
      -
