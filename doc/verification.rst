@@ -208,6 +208,21 @@ Tests
        block's four-state run. ``top_lossless`` runs every test
        frame at 8, 10 and 12 bits, ``top_corners`` the BUDGET, ring, AXI-error
        and back-to-back cases and ``top_trim`` budgets that trim passes.
+   * - ``top_rules``
+     - Three rules of the specification on tiny frames, at a fixed DRAM
+       latency of 30 cycles. A plane stored at a stride of 32 and described
+       with a stride of 33, and an RCT frame with an odd ``PLANE1`` and odd
+       ``STRIDE1`` and ``STRIDE2``, give the model's codestream. Output rings
+       of 0 bytes (at 0x13005280), of 16 and 31 bytes and at their reset
+       values refuse the frame with CONFIG: the entry, ``INT_STATUS`` and
+       ``irq`` of a CONFIG frame, the write pointer at zero, and no DRAM
+       read or write from the push until 200 cycles after the entry. Each of
+       these channels then codes its next frame, one of them into a ring one
+       beat larger than its codestream. Every frame raises CLIP exactly when
+       the model clips or saturates, from the first 9/7 tile after the
+       random start state on (9 x 6 at (3, 2), after 5/3 tiles on channels
+       0 to 4), with a 9/7 tile at an odd origin over two levels and one
+       whose steps make the quantizer clip.
    * - ``top_lossy_short``, ``top_lossy``, ``top_lossy_targets``,
        ``top_lossy_figures``, ``top_lossy_tiles``
      - Irreversible frames through fj_top: every codestream byte for byte

@@ -893,6 +893,20 @@ void tile_limit_case() {
             " columns and " + std::to_string(narrow_count.blocks) + " blocks, " + check_config(narrow));
 }
 
+// OUT_RING_SIZE below 32 once bits 3:0 are dropped is refused, and no size is checked unless given
+void output_ring_case() {
+  EncoderConfig config;
+  config.set_format(0, 8, 0, 1, false);
+  config.set_frame(16, 8);
+  config.set_tile(16, 8);
+  check(check_config(config).empty(), "output ring: a frame with no ring size given is refused");
+  for (uint32_t size : {0u, 15u, 16u, 31u, 32u, 47u, 0x100000u}) {
+    config.out_ring_size = size;
+    const bool refused = check_config(config) == "output ring below 32 bytes";
+    check(refused == (size < 32), "output ring: size " + std::to_string(size) + " gives '" + check_config(config) + "'");
+  }
+}
+
 // allot_frame on random blocks: every block keeps a whole number of groups, the cut-bin fill's
 // groups cost exactly U1, the second fill only extends it, and the kept units are the exact
 // cost of what every block keeps, never more than the allotment
@@ -1137,6 +1151,7 @@ void run_cases(unsigned long seed, int argc, char** argv) {
     selection_case();
     adaptation_case();
     tile_limit_case();
+    output_ring_case();
     rate_skip_case();
     rate_example_case();
     rate_probe(rng, 20000);

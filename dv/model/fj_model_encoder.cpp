@@ -183,6 +183,9 @@ std::string check_config(const EncoderConfig& config) {
     if (count.columns > kTileColumnLimit) return "more than 330 block columns in a tile";
   }
 
+  // the block ignores bits 3:0 of the size, so 31 is a ring of 16 bytes
+  if (config.out_ring_size && (*config.out_ring_size & ~uint32_t{15}) < 32) return "output ring below 32 bytes";
+
   if (config.coef_ring_size != 0 || config.coded_ring_size != 0) {
     const int block_log2 = config.block32() ? 5 : 6;
     CodingParams coding;

@@ -3,6 +3,7 @@
 
 #include <array>
 #include <cstdint>
+#include <optional>
 #include <string>
 #include <vector>
 
@@ -29,6 +30,8 @@ struct EncoderConfig {
   // Scratch ring sizes, checked at frame start when not zero
   uint32_t coef_ring_size = 0;
   uint32_t coded_ring_size = 0;
+  // OUT_RING_SIZE, checked at frame start when given
+  std::optional<uint32_t> out_ring_size;
   // Not read: precincts of every size are coded, as the block does
   bool small_precincts = false;
 

@@ -1,10 +1,10 @@
 # fj_top end to end on channel 0: lossless frames byte for byte against the encoder model, ffmpeg
 # round trips, the codestream invariants, budget, ring, AXI-error and reset cases, and input
-# samples per cycle. The three tests share one build; +short=1 runs the short case alone.
+# samples per cycle. These tests share one build; +short=1 runs the short case alone.
 TOP_MODEL_CPP := $(sort $(wildcard dv/model/fj_model_*.cpp))
 TOP_BENCH_CPP := dv/tests/top/top_bench.cpp dv/tests/top/lossy_cases.cpp dv/harness/axi_mem.cpp \
   dv/gen/ffdecode.cpp $(TOP_MODEL_CPP)
-TOP_LOSSLESS_CPP := dv/tests/top/top_lossless.cpp $(TOP_BENCH_CPP)
+TOP_LOSSLESS_CPP := dv/tests/top/top_lossless.cpp dv/tests/top/top_rules.cpp $(TOP_BENCH_CPP)
 TOP_LOSSLESS_ARGS := +frames=dv/tests/cases/frames +peak=dv/tests/cases/peak
 
 # Every frame of the test set (shared out over six seeds), multi-tile odd origins and the peak frame,
@@ -43,6 +43,19 @@ top_short_BUILD_AS := top_lossless
 top_short_SEEDS    := 1
 top_short_CYCLES   := 160000
 top_short_ARGS     := $(TOP_LOSSLESS_ARGS)
+
+# Bit 0 of plane addresses and strides ignored, OUT_RING_SIZE 0, 16 and 31 refused with CONFIG and
+# no DRAM traffic, and CLIP exactly where the model clips or saturates, from the first 9/7 tile
+# after a random start state on. A seed takes about 17,500 cycles.
+TESTS += top_rules
+top_rules_TOP        := fj_top
+top_rules_F          := dv/tests/top/tb.f
+top_rules_CPP        := $(TOP_LOSSLESS_CPP)
+top_rules_BUILD_AS   := top_lossless
+top_rules_SEEDS      := 1 2
+top_rules_CYCLES     := 35000
+top_rules_ARGS       := $(TOP_LOSSLESS_ARGS)
+top_rules_SIMULATORS := verilator
 
 # Budgets that trim passes: the kept passes and bytes against the model, never over the budget
 TESTS += top_trim

@@ -47,20 +47,24 @@ Rig::Rig(fj::Sim<Top>& sim)
   sim.add(watch);
 }
 
+void store_plane(fj::AxiMem& memory, const model::Plane& plane, uint32_t address, uint32_t stride) {
+  std::vector<uint8_t> bytes(static_cast<size_t>(stride) * static_cast<size_t>(plane.height), 0);
+  for (int64_t y = 0; y < plane.height; ++y) {
+    for (int64_t x = 0; x < plane.width; ++x) {
+      const uint16_t sample = plane.samples[static_cast<size_t>(y * plane.width + x)];
+      bytes[static_cast<size_t>(y * stride + 2 * x)] = static_cast<uint8_t>(sample);
+      bytes[static_cast<size_t>(y * stride + 2 * x + 1)] = static_cast<uint8_t>(sample >> 8);
+    }
+  }
+  memory.load(address, bytes);
+}
+
 uint32_t load_plane(fj::AxiMem& memory, fj::Rng& rng, uint32_t cursor, const model::Plane& plane,
                     uint32_t* address, uint32_t* stride) {
   *stride = static_cast<uint32_t>(2 * plane.width + 2 * rng.below(24));
   *address = cursor + 2 * static_cast<uint32_t>(rng.below(40));
-  std::vector<uint8_t> bytes(static_cast<size_t>(*stride) * static_cast<size_t>(plane.height), 0);
-  for (int64_t y = 0; y < plane.height; ++y) {
-    for (int64_t x = 0; x < plane.width; ++x) {
-      const uint16_t sample = plane.samples[static_cast<size_t>(y * plane.width + x)];
-      bytes[static_cast<size_t>(y * *stride + 2 * x)] = static_cast<uint8_t>(sample);
-      bytes[static_cast<size_t>(y * *stride + 2 * x + 1)] = static_cast<uint8_t>(sample >> 8);
-    }
-  }
-  memory.load(*address, bytes);
-  return round16(*address + bytes.size() + 4096);
+  store_plane(memory, plane, *address, *stride);
+  return round16(*address + uint64_t{*stride} * static_cast<uint64_t>(plane.height) + 4096);
 }
 
 std::vector<size_t> share_by_size(const std::vector<int64_t>& sizes, size_t shares, size_t share) {
@@ -154,19 +158,21 @@ const model::Frame& Bench::frame(const std::string& folder, const std::string& n
   return found->second;
 }
 
-void Bench::set_ring(uint32_t size, unsigned channel) {
+void Bench::set_rings(unsigned channel, const Rings& rings) {
   Channel& state = channels_[channel];
-  state.ring_size = size;
+  state.rings = rings;
   write(channel_register(channel, FJ_CH_CTRL), 0);
   sim_.run_until([&] {
     return (read(channel_register(channel, FJ_CH_STATUS)) & FJ_CH_STATUS_BUSY_MASK) == 0 || failed();
   });
-  write(channel_register(channel, FJ_OUT_RING_BASE), out_base(channel));
-  write(channel_register(channel, FJ_OUT_RING_SIZE), size);
+  if (rings.write_out) {
+    write(channel_register(channel, FJ_OUT_RING_BASE), rings.out_base);
+    write(channel_register(channel, FJ_OUT_RING_SIZE), rings.out_size);
+  }
   write(channel_register(channel, FJ_COEF_RING_BASE), coef_base(channel));
-  write(channel_register(channel, FJ_COEF_RING_SIZE), kScratchBytes);
+  write(channel_register(channel, FJ_COEF_RING_SIZE), rings.coef_size);
   write(channel_register(channel, FJ_CODED_RING_BASE), coded_base(channel));
-  write(channel_register(channel, FJ_CODED_RING_SIZE), kScratchBytes);
+  write(channel_register(channel, FJ_CODED_RING_SIZE), rings.coded_size);
   write(channel_register(channel, FJ_INT_ENABLE), 0x7f);
   write(channel_register(channel, FJ_CH_CTRL), 1);
   state.write_pointer = 0;
@@ -180,8 +186,10 @@ FrameJob Bench::prepare(const model::Frame& source, const std::string& name, mod
   job.frame = name;
   job.channel = channel;
   job.planes = model::frame_planes(source, config);
-  config.coef_ring_size = kScratchBytes;
-  config.coded_ring_size = kScratchBytes;
+  const Rings& rings = channels_[channel].rings;
+  config.coef_ring_size = rings.coef_size;
+  config.coded_ring_size = rings.coded_size;
+  config.out_ring_size = rings.out_size;
   job.config = config;
   job.expected = model::encode_frame(job.planes, config);
   job.expected_status = static_cast<uint8_t>(job.expected.status);
@@ -445,7 +453,7 @@ void Bench::check(const FrameJob& job, const fj::ServicedEntry& entry) {
   results_.push_back(result);
   if (hook_) hook_(job, result);
 
-  state.write_pointer = round16(uint64_t{entry.offset} + entry.length) % state.ring_size;
+  state.write_pointer = round16(uint64_t{entry.offset} + entry.length) % state.rings.out_size;
   ++good_frames_;
   std::printf("frame %s: %u bytes at %u, cycle %" PRIu64 "\n", label.c_str(), entry.length, entry.offset,
               entry.cycle);

@@ -100,6 +100,9 @@ std::vector<size_t> share_by_size(const std::vector<int64_t>& sizes, size_t shar
 
 using model::psnr;
 
+// A plane written to DRAM with the given line stride
+void store_plane(fj::AxiMem& memory, const model::Plane& plane, uint32_t address, uint32_t stride);
+
 // A plane written to DRAM at a random even offset from cursor with a padded line stride;
 // gives the next free cursor, 16-byte aligned and 4 KiB on
 uint32_t load_plane(fj::AxiMem& memory, fj::Rng& rng, uint32_t cursor, const model::Plane& plane,
@@ -144,6 +147,16 @@ model::EncoderConfig lossless_config(const model::Frame& frame, unsigned levels,
                                      int64_t tile_height = 0, int64_t x_offset = 0, int64_t y_offset = 0,
                                      int64_t tile_x_offset = 0, int64_t tile_y_offset = 0, bool luma_only = false);
 
+// A channel's ring registers. With write_out clear the output ring registers keep what they
+// hold, and out_size gives the model their value.
+struct Rings {
+  uint32_t out_base = 0;
+  uint32_t out_size = kDefaultRing;
+  uint32_t coef_size = kScratchBytes;
+  uint32_t coded_size = kScratchBytes;
+  bool write_out = true;
+};
+
 class Bench {
  public:
   Bench(fj::Sim<Top>& sim, fj::AxiMem& memory, fj::AxilDriver& axil, const std::string& folder);
@@ -167,10 +180,11 @@ class Bench {
   void add_frame(const model::Frame& made) { frames_[folder_ + "/" + made.name] = made; }
 
   // Output ring of this size and the scratch rings, pointers to zero, channel enabled
-  void set_ring(uint32_t size, unsigned channel = 0);
+  void set_ring(uint32_t size, unsigned channel = 0) { set_rings(channel, Rings{out_base(channel), size}); }
+  void set_rings(unsigned channel, const Rings& rings);
 
-  // A frame under a configuration on a channel, with the model's codestream; its planes go to
-  // DRAM at a fresh place with padded strides
+  // A frame under a configuration on a channel, with the model's codestream for the channel's
+  // output ring; its planes go to DRAM at a fresh place with padded strides
   FrameJob prepare(const model::Frame& source, const std::string& name, model::EncoderConfig config,
                    const std::string& label, unsigned channel = 0);
   FrameJob prepare(const std::string& name, const model::EncoderConfig& config, const std::string& label,
@@ -226,7 +240,7 @@ class Bench {
   void check_invariants(const FrameJob& job, const std::vector<uint8_t>& stream);
 
   uint32_t write_pointer(unsigned channel = 0) const { return channels_[channel].write_pointer; }
-  uint32_t ring_size(unsigned channel = 0) const { return channels_[channel].ring_size; }
+  uint32_t ring_size(unsigned channel = 0) const { return channels_[channel].rings.out_size; }
   size_t outstanding(unsigned channel) const { return channels_[channel].outstanding.size(); }
   void forget_outstanding();
 
@@ -238,7 +252,7 @@ class Bench {
 
  private:
   struct Channel {
-    uint32_t ring_size = kDefaultRing;
+    Rings rings;
     uint32_t write_pointer = 0;
     int threshold = 0;
     std::map<uint32_t, FrameJob> outstanding;

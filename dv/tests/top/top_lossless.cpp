@@ -8,6 +8,7 @@
 #include <vector>
 
 #include "top_bench.h"
+#include "top_rules.h"
 #include "verilated.h"
 
 namespace {
@@ -371,6 +372,8 @@ int main(int argc, char** argv) {
     corner_cases(context);
   } else if (test == "top_trim") {
     trimmed_budgets(context);
+  } else if (test == "top_rules") {
+    rule_cases(sim, rig.memory, bench);
   } else {
     sim.error("unknown test %s", test.c_str());
   }
