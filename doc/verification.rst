@@ -82,8 +82,12 @@ Tests
        from 1 to 1024 with odd sizes and origins, one-sample subbands, three
        interleaved components, random output backpressure, reset in mid-tile.
        The 9/7 against the fixed-point model and against the NumPy
-       double-precision lifting, and overdriven 9/7 tiles mixed with normal
-       ones on other channels, each raising CLIP once on its own channel.
+       double-precision lifting. Every 9/7 tile raises CLIP once on its own
+       channel if the fixed-point model saturates one of its words, and never
+       otherwise. Tiles at odd origins on every level run first after power-up,
+       among them flat tiles beyond the sample range whose discarded lifting
+       results would saturate, and overdriven tiles are mixed with normal ones
+       on other channels.
        A back-to-back group runs tall tiles after short ones, with filter
        changes, so level 1's flush overlaps the next tile.
    * - ``dwt_rate``
@@ -143,7 +147,9 @@ Tests
        pass and every record field, with six coders busy, random blocks of
        every size and kind, jobs of one plane to whole blocks, write
        responses delayed, and the done report only after every response.
-       ``coder_job_overlap`` offers jobs early, ``coder_throughput`` checks
+       ``coder_job_overlap`` offers jobs early, and on its seeds a coder holds
+       two jobs of one block, which share the block's record, while the later
+       job writes its fields. ``coder_throughput`` checks
        every job's rate against 90% of its bound, ``coder_small_buffer``
        builds fj_mq with 24 pages and checks the kept prefix, and
        ``coder_gap`` measures the start of the next job (at most 16 cycles
@@ -208,6 +214,21 @@ Tests
        block's four-state run. ``top_lossless`` runs every test
        frame at 8, 10 and 12 bits, ``top_corners`` the BUDGET, ring, AXI-error
        and back-to-back cases and ``top_trim`` budgets that trim passes.
+   * - ``top_rules``
+     - Three rules of the specification on tiny frames, at a fixed DRAM
+       latency of 30 cycles. A plane stored at a stride of 32 and described
+       with a stride of 33, and an RCT frame with an odd ``PLANE1`` and odd
+       ``STRIDE1`` and ``STRIDE2``, give the model's codestream. Output rings
+       of 0 bytes (at 0x13005280), of 16 and 31 bytes and at their reset
+       values refuse the frame with CONFIG: the entry, ``INT_STATUS`` and
+       ``irq`` of a CONFIG frame, the write pointer at zero, and no DRAM
+       read or write from the push until 200 cycles after the entry. Each of
+       these channels then codes its next frame, one of them into a ring one
+       beat larger than its codestream. Every frame raises CLIP exactly when
+       the model clips or saturates, from the first 9/7 tile after the
+       random start state on (9 x 6 at (3, 2), after 5/3 tiles on channels
+       0 to 4), with a 9/7 tile at an odd origin over two levels and one
+       whose steps make the quantizer clip.
    * - ``top_lossy_short``, ``top_lossy``, ``top_lossy_targets``,
        ``top_lossy_figures``, ``top_lossy_tiles``
      - Irreversible frames through fj_top: every codestream byte for byte
@@ -362,6 +383,35 @@ with coverage over all its seeds and must run on an existing build, and any
 larger test or new model build goes in only where an equal cost leaves CI (a
 shorter case, fewer seeds of a covered test, ``-O0`` for a model whose runs
 are short) or runs under ``make test-full``.
+
+A seed of ``coder_job_overlap`` takes 56 to 65 CPU seconds with coverage
+(``make test COVERAGE=1 TESTS=coder_job_overlap``, seeds 1 to 4 and 12), so
+it runs two seeds in CI, about two CPU minutes. A third or fourth seed would
+go past the room a test may add.
+
+Expected failures
+-----------------
+
+A test that fails today stays in the suite and is listed in
+``dv/tests/expected_failures.txt``, one entry a line, for example::
+
+   top_lossy_targets seeds=1,5,6,7,8 check="10:1: mean fill * misses 97%" reason
+
+An entry names the test, optionally one simulator (``top_short:fourstate``),
+the seeds and the check it is listed for. The check is a fixed part of the
+failure message, in which ``*`` stands for any text. ``make test-report``
+shows a failing run as XFAIL only when an entry covers its test, simulator
+and seed, the run ended on its own FAIL line with every error printed (the
+harness prints ten), and each error line contains the check of such an entry.
+Any other failure of a listed test fails the report, as does every failing run
+of a seed that is not listed, so a byte that differs from the model, a
+watchdog or an assertion is never hidden behind a target that is missed on the
+same run. A listed seed that passes is noted in the report. A check of
+``.ci/run`` is listed as ``make:<step>`` with a check and no seeds, and the
+step is XFAIL only when every line of its output that starts with FAIL, ERROR
+or %Error contains the check. A line that does not parse, or that names a test
+that is not registered, fails the report and CI. Every entry stands in
+doc/known_issues.rst with its seeds.
 
 Coverage
 --------
@@ -1053,8 +1103,10 @@ the unchanged design in Verilator, and that of every short case about twice
 what the short case needs, so a hung mutant ends within about twice the
 test's own run time on any machine. The table gives the catching tests first,
 with the needs of bbc90d5 in ``make test`` (``rate_unit``'s with the 12-stage
-slope test). The other CI tests follow, with the needs of aed436f
-in ``make test TESTS=<test>``.
+slope test, and ``dwt_unit``'s with its odd-origin tiles from power-up, in
+``make test TESTS="dwt_unit dwt_short"``). The other CI tests follow, with the
+needs of aed436f in ``make test TESTS=<test>`` (``coder_job_overlap`` on its
+seeds 4 and 12, on 76a2fc7).
 
 .. list-table::
    :header-rows: 1
@@ -1086,10 +1138,10 @@ in ``make test TESTS=<test>``.
      - 6,084
      - 12,000
    * - ``dwt_unit``
-     - 835,288
+     - 844,006
      - 1,700,000
-     - 6,746
-     - 14,000
+     - 7,411
+     - 15,000
    * - ``ingest_unit``
      - 504,978
      - 1,000,000
@@ -1126,7 +1178,7 @@ in ``make test TESTS=<test>``.
      - 1,445
      - 3,000
    * - ``coder_job_overlap``
-     - 169,332
+     - 189,954
      - 350,000
      - none
      -
