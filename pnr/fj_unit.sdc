@@ -46,12 +46,18 @@ set_input_delay -clock clk_port -max $reset_max_delay [get_ports rst_n]
 # input less delay, the clock to output and the wire, and the unit keeps the rest:
 #   fj_cbuild tile_in_data: the output skid register of fj_dwt, ahead of tile_in_ready
 #   fj_dwt_level desc, desc_valid: the level's descriptor queue in fj_dwt, and in_data: the
-#     input beat skid of fj_dwt at level 1 (the upper level's LL FIFO below it), ahead of
-#     in_ready and desc_ready
+#     input beat skid of fj_dwt at level 1, or the read port of the upper level's LL FIFO,
+#     with 400 ps for the FIFO's read multiplexer, so ll_data, the same port seen from the
+#     upper level, leaves 400 ps as well
 #   fj_rate_hull hist_mode: a decode of the frame state register of fj_rate, ahead of
 #     walk_done, with more for its wire to the eight engines
 # fj_dwt and fj_rate are laid out only in parts, so their sides of these ports are timed by
 # the synthesis of the whole design.
+#
+# fj_dwt_level's in_ready and desc_ready follow desc and the reset through the column stage,
+# so they get 944 ps and their takers 745 ps: the pop of fj_dwt's descriptor queue, the
+# beat router of fj_dwt at level 1, and ll_ready, the pop of the LL FIFO, seen from the
+# upper level.
 #
 # fj_mq_coder takes wr_req_ready from the round robin of fj_mq's write arbiter, which grants
 # on the registered requests of the six coders. The request leaves a register, so it gets
@@ -61,7 +67,11 @@ set unit_budgets {
     input {tile_in_data} 300
   }
   fj_dwt_level_flat {
-    input {desc desc_valid in_data} 300
+    input {desc desc_valid} 300
+    input {in_data} 400
+    output {ll_data} 1289
+    output {in_ready desc_ready} 745
+    input {ll_ready} 944
   }
   fj_rate_hull_flat {
     input {hist_mode} 400
