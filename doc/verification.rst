@@ -648,9 +648,13 @@ path from an input through logic to an output of the same unit (a ready that
 depends on the data beside it, for example) has nothing left under the half
 split, because both of its ends take half a cycle. Where the input of such a
 path is driven straight from a register in the neighbour, we give the input
-only the clock to output and the wire, and the unit keeps the rest for its
-logic. The three parts of such a path still add up to one cycle, because each
-of its two boundaries does.
+only the clock to output and the wire, and where the output goes to logic
+that needs less than half the cycle, the output gets more. The two budgets
+of every such boundary still add up to 1,689 ps. Where both sides are laid
+out (``in_data`` and ``ll_data``, or ``in_ready`` and ``ll_ready``, of two
+neighbouring levels of fj_dwt), the SDC gives both. The three parts of a path
+through a unit still add up to one cycle, because each of its two boundaries
+does.
 
 .. list-table:: Port budgets (``pnr/fj_unit.sdc``)
    :header-rows: 1
@@ -673,11 +677,23 @@ of its two boundaries does.
      - 25
      - Driven by the output skid register of fj_dwt, and feeds
        ``tile_in_ready``
-   * - fj_dwt_level ``desc``, ``desc_valid`` and ``in_data``
+   * - fj_dwt_level ``desc`` and ``desc_valid``
      - 300
      - 25
-     - Driven by the level's descriptor queue and the input beat skid of
-       fj_dwt, and feed ``in_ready`` and ``desc_ready``
+     - Driven by the level's descriptor queue in fj_dwt, and feed
+       ``in_ready`` and ``desc_ready``
+   * - fj_dwt_level ``in_data``, and ``ll_data`` (output)
+     - 400 and 1,289
+     - 25
+     - The read multiplexer of the upper level's LL FIFO, or the input beat
+       skid of fj_dwt at level 1
+   * - fj_dwt_level ``in_ready`` and ``desc_ready`` (outputs), and
+       ``ll_ready``
+     - 745 and 944
+     - 25
+     - Follow ``desc`` and the reset through the column stage, and their
+       takers (the pop of the descriptor queue and of the LL FIFO, and the
+       beat router of fj_dwt) need less
    * - fj_rate_hull ``hist_mode``
      - 400
      - 25
