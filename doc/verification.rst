@@ -865,6 +865,39 @@ any value there.
      - 0
      - 0
      - Proved
+   * - ``fj_ingest``
+     - aee1ebc
+     - 44,220
+     - 8,866
+     - 60.6
+     - 50.3
+     - 144.7
+     - 0.9
+     - 0
+     - 0
+     - Proved
+   * - ``fj_out``
+     - aee1ebc
+     - 43,041
+     - 5,675
+     - 52.2
+     - 42.2
+     - 189.1
+     - 4.1
+     - 0
+     - 0
+     - Proved
+   * - ``fj_sched``
+     - aee1ebc
+     - 206,835
+     - 27,280
+     - 29.6
+     - 54.3
+     - 112.4
+     - 4.7
+     - 0
+     - 0
+     - Proved
 
 Cells count every placed instance but fillers and taps, so they include the
 clock tree and the buffers of the layout. Slack is the worst of the register
@@ -987,10 +1020,15 @@ keepout.
 Under these budgets every port path at BC is checked for hold against the BC
 tree, and an input that reaches a register needs the spread of the tree, the
 uncertainty and the register's hold time less 25 ps of delay. The hold repair
-after the clock tree therefore inserts many buffers, and in fj_csr, fj_t2 and
-fj_cbuild it stopped at the resizer's limit (20% of the cells at that step).
+after the clock tree therefore inserts many buffers (4,552 in fj_mem, 61,219
+in fj_cbuild), and in every unit but fj_rate_hull, fj_t2 and fj_sched it
+stopped at the resizer's limit of 20% of the cells at that step. The repair
+after the global route then reached its margin everywhere, and the misses
+that remained after the detailed route were all into data or address pins of
+macros, which ask for 50 ps of hold.
 
-fj_mq_coder, fj_csr and fj_cbuild keep 10 ps of hold margin in the repairs.
+fj_mq_coder, fj_csr, fj_ingest and fj_cbuild keep 10 ps of hold margin in
+the repairs, and fj_dwt_level 15 ps.
 In the layouts of fj_mq_coder and fj_cbuild under the earlier budget, paths
 into macro data pins (``wd_in`` of ``fakeram7_2048x39``, ``wdata_in`` of
 ``fakeregfile_128x64``), which ask for 50 ps of hold, lost 5.2 and 7.6 ps in
@@ -998,6 +1036,12 @@ the detailed route from the 5 ps that the repairs had left, and missed hold
 at BC by 0.2 and 2.6 ps. A run of fj_mq_coder with 20 ps had reached the
 resizer's limit of hold buffers before every path had its margin. Under the
 present budgets fj_mq_coder passes at the first attempt with 10 ps.
+
+fj_ingest passes at its second attempt. The first missed hold at BC by
+1.4 ps into a data pin of a ``fakeregfile_128x64`` macro of its rings, from
+``write_data_q`` of the fill. The second started from the first's placement
+with a hold margin of 10 ps (``PNR_HOLD_MARGIN_fj_ingest``). fj_out and
+fj_sched pass at their first attempt.
 
 fj_csr passes at its second attempt. The first missed hold at BC by 4.7 ps
 into a data pin of a ``fakeram7_256x32`` macro of the context store, from
