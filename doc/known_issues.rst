@@ -132,10 +132,11 @@ Targets and checks not met or not run
        noise_128x96_rgb12) into a free ring. The other seven channels run the
        same frames in all three runs.
    * - timing
-     - Met in synthesis. ``make synth`` of the whole design, with the units
-       kept as modules, meets 575 MHz at the slow corner by 63 ps (2,516,697
-       cells, 653,522 registers), with the latest path in an fj_sched
-       walker's admission-cost multiply. Every unit wrapper met the clock
+     - Met in synthesis. ``make synth`` of the whole design on the RTL of
+       6cad2a5, with the units kept as modules, meets 575 MHz at the slow
+       corner by 50 ps (2,520,488 cells, 653,691 registers), with the latest
+       path in fj_sched's admission, through the coded-cursor add into
+       ``coded_cursor_q``. Every unit wrapper met the clock
        with 100 ps to spare (``SYNTH_MARGIN=100``) in its last run: fj_rate,
        fj_sched, fj_mem, fj_t1_coder and fj_mq_coder on this revision's
        timing changes (6, 6, 8, 4 and 1 ps beyond the margin) but before the

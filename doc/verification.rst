@@ -523,9 +523,9 @@ not complete yet.
      - Minutes to an hour a unit, on a flow and kit outside the test set-up.
    * - Gate-level runs of the whole block's netlist
      - ``make pnr-gate``
-     - The netlist takes ``make synth`` first (25 CPU minutes), and the
-       four-state simulator runs 2.5 million cells at about 30 cycles per
-       second.
+     - The netlist takes ``make synth`` first (12 CPU minutes), and the
+       four-state simulator runs its 2.5 million cells at about 360 cycles
+       per second.
    * - The long whole-block runs (tests registered with ``_OUTSIDE_CI``)
      - ``make test-full``
      - Verilator runs fj_top at about 600 cycles per CPU second, so the full
@@ -536,7 +536,7 @@ Layout and gate level
 ---------------------
 
 ``make pnr`` takes the block to a routed layout on ASAP7 one unit at a time,
-because the whole block (2,513,125 cells after ``make synth``) is far beyond
+because the whole block (2,520,488 cells after ``make synth``) is far beyond
 what one run of the layout flow can take. The units are fj_csr, fj_mem,
 fj_sched, fj_ingest, fj_cbuild, fj_rdest, fj_t2 and fj_out, one coder of each
 of fj_t1 and fj_mq (``fj_t1_coder`` and ``fj_mq_coder``), which stand for
@@ -947,16 +947,63 @@ then checks that no request or interrupt appeared. ``top_short`` runs its
 short case: a small 5/3 frame byte for byte against the model, a reset with a
 frame in flight, accesses in the first cycle after it, and the frame again.
 
-On the netlist of the whole block at this revision (2,516,697 cells from
-``make synth``), both tests pass. ``reset_idle`` leaves every control output
-known once reset is released. ``top_short`` runs its 39,406 cycles at gate
-level: the first frame is refused, the short frame and the frame after the
-reset are written byte for byte against the model and decoded by ffmpeg. It
-took about 10 minutes of wall time on a shared machine. The same run on the
-netlist of aed436f (2,513,125 cells) passed in 39,726 cycles. An earlier
-netlist had driven X onto the AXI write channel in this case, and that no
-longer shows at either revision; the change that removed it was not
-singled out.
+The netlist comes from ``make synth``, which synthesizes the whole block at
+the slow corner (ASAP7 RVT, SS) under ``syn/fj_top.sdc`` with the units kept
+as modules, so that its log counts cells by unit. The slack that counts is
+the estimate of the layout (wires, clock tree and port buffers) against the
+1,739 ps clock with its 50 ps of uncertainty. Once the clock is met the run
+works for area, so a met slack stays small whatever the margin of the
+design. On the RTL of 6cad2a5 the run took 12 CPU minutes (about 6 minutes
+on three threads, 8.2 GB at its peak) and gives these figures.
+
+.. list-table:: Whole-block synthesis (``make synth``, RTL of 6cad2a5)
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Figure
+     - Value
+   * - Estimated worst slack
+     - 50 ps, met
+   * - Latest path
+     - fj_sched admission, from ``tile_coded_q`` through the coded-cursor
+       add into ``coded_cursor_q``
+   * - Cells
+     - 2,520,488
+   * - Registers
+     - 653,691
+   * - Area (um²), macros included
+     - 580,715
+   * - RAM macros
+     - 237, with 5,557,504 bits
+
+Both gate-level tests pass on that netlist, and no control output was X or Z
+after reset in either of them. The short case of ``top_short`` gives the same
+frames at the same cycles as the test's four-state RTL build run on the same
+seed and arguments.
+
+.. list-table:: Gate-level runs (``make pnr-gate``, netlist of 6cad2a5)
+   :header-rows: 1
+   :widths: 18 10 12 60
+
+   * - Test
+     - Result
+     - Cycles
+     - Frames
+   * - ``reset_idle``
+     - Pass
+     - 208
+     - None, and no request or interrupt while idle
+   * - ``top_short``
+     - Pass
+     - 39,822
+     - First frame refused at cycle 464, short frame (167 bytes) written at
+       cycle 18,270 and the frame after the reset (231 bytes) at cycle
+       39,698, each byte for byte against the model and decoded by ffmpeg
+
+The whole ``make pnr-gate`` took about 10 minutes of wall time, most of it in
+the tests' own four-state builds, which it makes first when they are missing.
+The gate-level run of ``top_short`` took about 2 minutes with the netlist read
+in, and ``reset_idle`` 14 seconds.
 
 An unknown value that an ``if`` or ``case`` of the RTL absorbs in simulation
 is carried on by the gates, so the four-state RTL runs do not show it by
