@@ -649,10 +649,14 @@ depends on the data beside it, for example) has nothing left under the half
 split, because both of its ends take half a cycle. Where the input of such a
 path is driven straight from a register in the neighbour, we give the input
 only the clock to output and the wire, and where the output goes to logic
-that needs less than half the cycle, the output gets more. The two budgets
-of every such boundary still add up to 1,689 ps. Where both sides are laid
-out (``in_data`` and ``ll_data``, or ``in_ready`` and ``ll_ready``, of two
-neighbouring levels of fj_dwt), the SDC gives both. The three parts of a path
+that needs less than half the cycle, the output gets more. An output that
+the reset reaches through logic has only 244 ps after the reset's 600 ps, so
+fj_t2's read request, which passes a reset-gated grant, keeps more of the
+cycle and fj_mem, which registers it behind one multiplexer, less. The two budgets of every
+such boundary still add up to 1,689 ps. Where both sides are laid out
+(``in_data`` and ``ll_data``, or ``in_ready`` and ``ll_ready``, of two
+neighbouring levels of fj_dwt, and the read request of fj_t2 at fj_mem), the
+SDC gives both. The three parts of a path
 through a unit still add up to one cycle, because each of its two boundaries
 does.
 
@@ -708,6 +712,15 @@ does.
      - 25
      - The round robin of fj_mq's write arbiter over the registered requests
        of the six coders, which has 445 ps
+   * - fj_t2 ``mem_rd_ar_valid``, ``mem_rd_ar_addr``, ``mem_rd_ar_len`` and
+       ``mem_rd_ar_tag`` (outputs), and the same request of read client 3 at
+       fj_mem (``rd_ar_*``)
+     - 645 and 1,044
+     - 25
+     - fj_t2's fetch arbiter gates its grant with the reset, so the reset's
+       600 ps and about 260 ps of grant and select logic come before the
+       port. fj_mem takes the request through one multiplexer into its
+       request skid register
 
 The virtual clock takes the arrival of the unit's own clock tree as its
 latency, so a port is timed as if the neighbour's registers saw a tree like

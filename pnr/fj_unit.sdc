@@ -62,6 +62,11 @@ set_input_delay -clock clk_port -max $reset_max_delay [get_ports rst_n]
 # fj_mq_coder takes wr_req_ready from the round robin of fj_mq's write arbiter, which grants
 # on the registered requests of the six coders. The request leaves a register, so it gets
 # 300 ps on the coder side, the arbiter 445 ps, and the coder's input logic the rest.
+#
+# fj_t2's read request leaves through its fetch arbiter, whose grant is gated with the
+# reset, so the reset's 600 ps and about 260 ps of grant and select logic come before the
+# port. The request gets 645 ps and fj_t2 keeps 1,044 ps. fj_mem takes it through one
+# multiplexer into its request skid register and gets the 1,044 ps of input delay.
 set unit_budgets {
   fj_cbuild_flat {
     input {tile_in_data} 300
@@ -80,6 +85,18 @@ set unit_budgets {
     output {wr_req_valid} 1389
     input {wr_req_ready} 745
   }
+  fj_t2_flat {
+    output {mem_rd_ar_valid mem_rd_ar_addr mem_rd_ar_len mem_rd_ar_tag} 645
+  }
+}
+
+# fj_mem's request ports are packed over its read clients, client 0 in the low bits, and a
+# budget here applies to the slice of one client: client, number of clients, delay.
+# fj_t2 is read client 3 of 4.
+set client_budgets {
+  fj_mem_flat {
+    input {rd_ar_valid rd_ar_addr rd_ar_len rd_ar_tag} 3 4 1044
+  }
 }
 # The unit is known by DESIGN_NAME, which the layout flow and the synthesis step set
 set unit_name [expr {[info exists ::env(DESIGN_NAME)] ? $::env(DESIGN_NAME) : ""}]
@@ -91,6 +108,26 @@ if {[dict exists $unit_budgets $unit_name]} {
     }
     if {[llength $ports] == 0} {
       error "fj_unit.sdc: no port $names in $unit_name"
+    }
+    if {$direction eq "input"} {
+      set_input_delay -clock clk_port -max $delay $ports
+    } else {
+      set_output_delay -clock clk_port -max $delay $ports
+    }
+  }
+}
+if {[dict exists $client_budgets $unit_name]} {
+  foreach {direction names client clients delay} [dict get $client_budgets $unit_name] {
+    set ports {}
+    foreach name $names {
+      set bits [llength [get_ports -quiet "$name\[*\]"]]
+      if {$bits == 0 || $bits % $clients != 0} {
+        error "fj_unit.sdc: $name of $unit_name has $bits bits for $clients clients"
+      }
+      set width [expr {$bits / $clients}]
+      for {set bit [expr {$client * $width}]} {$bit < ($client + 1) * $width} {incr bit} {
+        lappend ports {*}[get_ports "$name\[$bit\]"]
+      }
     }
     if {$direction eq "input"} {
       set_input_delay -clock clk_port -max $delay $ports
