@@ -262,7 +262,12 @@ Weaknesses found by the unit designers and verifiers
      - Levels 2 to 5 still flush one after another at each tile end, so
        16-line 9/7 tiles 1024 wide reach 1.805 samples per cycle
        (``dwt_rate``). A 9/7 saturation raises CLIP when its tile leaves the
-       transform.
+       transform. The doubled high-pass sample of a one-sample 9/7 signal at
+       an odd coordinate is not saturated, where the model saturates it. We
+       bound the value before doubling by the L1 norms of the analysis
+       filters at about 5.3 times the largest input word, below the 8 times
+       at which the doubling would wrap, so the two should never differ. The
+       bound was computed numerically and is not proved.
    * - fj_cbuild
      - One channel fills through one port at a time, so it tops out at two
        coefficients per cycle. Small blocks are slow: every block has its own

@@ -228,7 +228,10 @@ Tests
        the model clips or saturates, from the first 9/7 tile after the
        random start state on (9 x 6 at (3, 2), after 5/3 tiles on channels
        0 to 4), with a 9/7 tile at an odd origin over two levels and one
-       whose steps make the quantizer clip.
+       whose steps make the quantizer clip. On the RTL before the mend of the
+       9/7 saturation flag, about 300 such tiles from random start states
+       never raised a false CLIP at the top level, so ``dwt_unit``, which
+       checks the CLIP of every 9/7 tile, is the test that fails there.
    * - ``top_lossy_short``, ``top_lossy``, ``top_lossy_targets``,
        ``top_lossy_figures``, ``top_lossy_tiles``
      - Irreversible frames through fj_top: every codestream byte for byte

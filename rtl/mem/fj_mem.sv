@@ -80,8 +80,8 @@ module fj_mem
 
   // Port enable
   // Readies come from skid registers that clear to empty, which would raise
-  // them during reset. They are gated with this flag, which rises in the
-  // first cycle after reset.
+  // them during reset. They are gated with this flag, which is high from the
+  // second cycle after reset.
   always_ff @(posedge clk) begin
     if (!rst_n) enable_q <= 1'b0;
     else enable_q <= 1'b1;
