@@ -653,15 +653,15 @@ split, because both of its ends take half a cycle. Where the input of such a
 path is driven straight from a register in the neighbour, we give the input
 only the clock to output and the wire, and where the output goes to logic
 that needs less than half the cycle, the output gets more. An output that
-the reset reaches through logic has only 244 ps after the reset's 600 ps, so
-fj_t2's read request, which passes a reset-gated grant, keeps more of the
-cycle and fj_mem, which registers it behind one multiplexer, less. The two budgets of every
-such boundary still add up to 1,689 ps. Where both sides are laid out
-(``in_data`` and ``ll_data``, or ``in_ready`` and ``ll_ready``, of two
-neighbouring levels of fj_dwt, and the read request of fj_t2 at fj_mem), the
-SDC gives both. The three parts of a path
-through a unit still add up to one cycle, because each of its two boundaries
-does.
+the reset reaches through logic has only 244 ps left after the reset's
+600 ps, so fj_t2 keeps more of the cycle for its read request, which passes a
+reset-gated grant, and fj_mem, which registers the request behind one
+multiplexer, takes less. The two budgets of every such boundary still add up
+to 1,689 ps. Where both sides are laid out (``in_data`` and ``ll_data``, or
+``in_ready`` and ``ll_ready``, of two neighbouring levels of fj_dwt, and the
+read request of fj_t2 at fj_mem), the SDC gives both. The three parts of a
+path through a unit still add up to one cycle, because each of its two
+boundaries does.
 
 .. list-table:: Port budgets (``pnr/fj_unit.sdc``)
    :header-rows: 1
