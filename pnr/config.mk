@@ -29,13 +29,12 @@ export PLACE_DENSITY_LB_ADDON ?= 0.15
 
 # Hold margin of the repairs (ps), 5 unless the unit has its own. The detailed route took
 # 5.2 ps (fj_mq_coder), 7.6 ps (fj_cbuild), about 10 ps (fj_csr), 7 ps (fj_ingest) and 12 ps
-# (fj_dwt_level) of hold from paths into macro data pins that the repairs had left at 5 ps,
-# and at least 15.8 ps (fj_dwt_level at 15 ps) from an input path into a register.
+# (fj_dwt_level) of hold from paths into macro data pins that the repairs had left at 5 ps.
 PNR_HOLD_MARGIN_fj_mq_coder = 10
 PNR_HOLD_MARGIN_fj_cbuild = 10
 PNR_HOLD_MARGIN_fj_csr = 10
 PNR_HOLD_MARGIN_fj_ingest = 10
-PNR_HOLD_MARGIN_fj_dwt_level = 25
+PNR_HOLD_MARGIN_fj_dwt_level = 15
 export HOLD_SLACK_MARGIN ?= $(or $(PNR_HOLD_MARGIN_$(PNR_UNIT)),5)
 
 # The reset port is timed from the resizer on
