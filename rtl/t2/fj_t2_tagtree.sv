@@ -148,9 +148,14 @@ module fj_t2_tagtree
   logic  [      PlaneW:0] s1_threshold_q;
   logic  [    LayerW-1:0] s1_layer_q;
   logic  [InclusionW-1:0] s1_sent_q;
+  logic                   s2_valid_q;
+  logic  [ NodeAddrW-1:0] s2_addr_q;
+  node_t                  s2_word_q;
   logic                   read_en;
   logic                   forward_q;
-  node_t                  forward_word_q;
+  logic                   forward_write_q;
+  node_t                  written_word_q;
+  node_t                  forward_word;
   node_t                  read_word;
   node_t                  node;
   node_t                  node_next;
@@ -167,8 +172,10 @@ module fj_t2_tagtree
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s1_valid_q <= 1'b0;
+      s2_valid_q <= 1'b0;
     end else begin
       s1_valid_q <= op_valid;
+      s2_valid_q <= s1_valid_q;
     end
   end
 
@@ -185,12 +192,16 @@ module fj_t2_tagtree
       s1_layer_q       <= op_layer;
       s1_sent_q        <= op_sent_through;
     end
-    // A read of the node written in the same cycle takes the written word
-    forward_q      <= op_valid && s1_valid_q && node_addr == s1_addr_q;
-    forward_word_q <= node_next;
+    // A node's new word reaches the store two cycles after its read. A read of
+    // the node of an op in stage 1 or 2 takes that op's word instead, and the
+    // one in stage 1 wins, because it is newer.
+    forward_q       <= op_valid && s1_valid_q && node_addr == s1_addr_q;
+    forward_write_q <= op_valid && s2_valid_q && node_addr == s2_addr_q;
+    written_word_q  <= s2_word_q;
   end
 
-  assign node = forward_q ? forward_word_q : read_word;
+  assign forward_word = forward_q ? s2_word_q : written_word_q;
+  assign node = forward_q || forward_write_q ? forward_word : read_word;
 
   // A scan op that first touches a node sets it without reading it
   assign read_en = op_valid && !(op_scan && first_touch);
@@ -262,6 +273,12 @@ module fj_t2_tagtree
     if (s1_valid_q) low_q <= low_next;
   end
 
+  // Stage 2: node write
+  always_ff @(posedge clk) begin
+    s2_addr_q <= s1_addr_q;
+    s2_word_q <= node_next;
+  end
+
   assign bits_valid = s1_valid_q && !s1_scan_q;
   assign bits_count = BitCountW'(zeros) + BitCountW'(one);
   assign bits_value = one;
@@ -275,9 +292,9 @@ module fj_t2_tagtree
       .read_en   (read_en),
       .read_addr (node_addr),
       .read_data (read_word),
-      .write_en  (s1_valid_q),
-      .write_addr(s1_addr_q),
-      .write_data(node_next)
+      .write_en  (s2_valid_q),
+      .write_addr(s2_addr_q),
+      .write_data(s2_word_q)
   );
 
 endmodule

@@ -36,3 +36,16 @@ bind fj_t2_frame fj_t2_order_chk u_order_chk (
     .grid_ready   (grid_ready),
     .grid         (grid)
 );
+
+bind fj_t2_tagtree fj_t2_tagtree_chk #(
+    .NODE_WIDTH(NodeW)
+) u_tagtree_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .read_valid(s1_valid_q && !(s1_scan_q && s1_first_touch_q)),
+    .read_addr (s1_addr_q),
+    .node      (node),
+    .write_en  (s2_valid_q),
+    .write_addr(s2_addr_q),
+    .write_data(s2_word_q)
+);
