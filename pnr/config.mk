@@ -30,6 +30,7 @@ export PLACE_DENSITY_LB_ADDON ?= 0.15
 # Hold margin of the repairs (ps), 5 unless the unit has its own. The detailed route took
 # 5.2 ps (fj_mq_coder), 7.6 ps (fj_cbuild), about 10 ps (fj_csr), 7 ps (fj_ingest) and 12 ps
 # (fj_dwt_level) of hold from paths into macro data pins that the repairs had left at 5 ps.
+# fj_dwt_level stays at 15 ps, because with 25 ps both of its repairs ran out of buffers.
 PNR_HOLD_MARGIN_fj_mq_coder = 10
 PNR_HOLD_MARGIN_fj_cbuild = 10
 PNR_HOLD_MARGIN_fj_csr = 10
