@@ -166,22 +166,21 @@ Targets and checks not met or not run
        kbit. The coder buffers (958 against 590 kbit) and fj_t2's tables are
        over their lines (doc/architecture.rst, On-chip memory).
    * - place and route (``make pnr``)
-     - Nine of the twelve layout units pass: fj_mem, fj_ingest, fj_out,
-       fj_rate_hull, fj_t2, fj_t1_coder, fj_rdest, fj_csr and fj_sched route
-       with no violation and no unrouted net, meet setup and hold at WC and
-       BC and are proved equal to their RTL. fj_dwt and fj_rate are laid out
-       as parts (the first level of the cascade and one of eight hull
-       engines), and the rest of each was not laid out. fj_dwt_level misses
-       BC hold by 28.5 ps after two attempts, because its ``in_ready`` and
-       ``desc_ready`` outputs follow its inputs through logic. fj_mq_coder
-       misses BC hold by 0.2 ps after two attempts, into a data pin of a
-       RAM macro. fj_cbuild misses BC hold by 2.6 ps after two attempts,
-       into a data pin of a register-file macro; its second attempt timed
-       the ports in a mode for each corner, which cleared the port misses of
-       the first (127.1 ps at BC), and its equivalence proof ended without
-       an answer. The proof was not run on fj_mq_coder. The layouts
-       ran on the RTL of aed436f or earlier, before the frame-context,
-       timing and ready changes of this revision.
+     - Eleven of the twelve layout units pass under the port budgets: fj_mem,
+       fj_out, fj_ingest, fj_rate_hull, fj_t1_coder, fj_t2, fj_rdest, fj_csr,
+       fj_mq_coder, fj_sched and fj_cbuild route with no violation and no
+       unrouted net, meet setup and hold at WC and BC and are proved equal
+       to their RTL. fj_dwt_level misses hold at BC by 0.9 ps after two
+       attempts (best run 43.2 ps of setup slack at WC, 14.9 ps of hold at
+       WC, 218.9 ps of setup at BC, proved), on an input path from
+       ``in_data`` into a register of the vertical stage. Both of its hold
+       repairs stop at the resizer's limit of buffers, and a margin of 25 ps
+       made it worse (-24.1 ps at BC). fj_dwt and fj_rate are laid out as
+       parts (the first level of the cascade and one of eight hull engines),
+       and their other parts and fj_mq's write arbiter are timed only by
+       the whole-design synthesis at the slow corner. Every layout ran on
+       RTL that is the same for its unit as on this revision (76a2fc7,
+       aee1ebc or 24e958c).
    * - formal
      - ``make formal`` passes. The scheduler's ownership task (slots and
        block tags) is a bounded check of 16 cycles, which reaches one slot
@@ -243,8 +242,8 @@ Runs outside CI
        runs with ``make test-full``.
    * - ``make pnr`` and ``make pnr-gate``
      - A unit's layout takes minutes to an hour, the synthesis of the whole
-       block about 40 minutes, and the gate-level runs of its netlist about 10
-       minutes in four states.
+       block about 6 minutes on three threads, and the gate-level runs of its
+       netlist about 10 minutes in four states.
 
 Weaknesses found by the unit designers and verifiers
 -----------------------------------------------------

@@ -756,13 +756,20 @@ provided that three things hold:
   levels of fj_dwt are the laid-out module with shorter lines, and the other
   hull engines of fj_rate are copies of the laid-out one.
 
-Three units have settings of their own. fj_dwt_level holds its tree to 50 ps
-of skew (``PNR_CLOCK_SKEW_fj_dwt_level`` in the Makefile), because a path from
-an input through logic to an output must outlast the spread of the tree for
-hold. The repairs keep a hold margin of 5 ps (``HOLD_SLACK_MARGIN``), and
-10 ps in fj_mq_coder and fj_cbuild (``PNR_HOLD_MARGIN_<unit>`` in
-``pnr/config.mk``), whose paths into macro data pins lost 5.2 and 7.6 ps of
-hold in the detailed route of their earlier layouts.
+Eleven of the twelve units meet setup and hold at both corners. fj_dwt_level
+misses hold at BC by 0.9 ps, so the layouts do not yet show hold at BC for
+the paths through fj_dwt, and the parts named in the last item are timed
+only at the slow corner.
+
+Some units have settings of their own. fj_dwt_level, fj_t2 and fj_cbuild
+hold their trees to 50 ps of skew (``PNR_CLOCK_SKEW_<unit>`` in the
+Makefile). In fj_dwt_level a path from an input through logic to an output
+must outlast the spread of the tree for hold, and fj_t2 and fj_cbuild lost
+124 and 92 ps of setup on their port paths to the spread of their default
+trees. The repairs keep a hold margin of 5 ps (``HOLD_SLACK_MARGIN``), 10 ps
+in fj_mq_coder, fj_cbuild, fj_csr and fj_ingest, and 15 ps in fj_dwt_level
+(``PNR_HOLD_MARGIN_<unit>`` in ``pnr/config.mk``), because the detailed route
+took more than 5 ps of hold from some of their paths, as described below.
 
 A unit passes when every signal net is routed, the router leaves no
 violation, no path group has negative setup or hold slack at either corner,
@@ -794,13 +801,13 @@ any value there.
      - Unrouted nets
      - Equivalence
    * - ``fj_mem``
-     - 76a2fc7
-     - 28,213
-     - 3,490
-     - 95.8
-     - 48.5
-     - 164.2
-     - 3.7
+     - 24e958c
+     - 28,841
+     - 3,547
+     - 109.4
+     - 49.8
+     - 175.0
+     - 4.8
      - 0
      - 0
      - Proved
@@ -849,13 +856,13 @@ any value there.
      - 0
      - Proved
    * - ``fj_t2``
-     - 76a2fc7
-     - 91,024
-     - 27,463
-     - -130.3
-     - 39.9
-     - 91.4
-     - -0.3
+     - 24e958c
+     - 92,759
+     - 27,712
+     - 71.6
+     - 30.2
+     - 161.4
+     - 5.6
      - 0
      - 0
      - Proved
@@ -914,15 +921,27 @@ any value there.
      - 0
      - 0
      - Proved
+   * - ``fj_dwt_level``
+     - 24e958c
+     - 106,276
+     - 52,662
+     - 43.2
+     - 14.9
+     - 218.9
+     - -0.9
+     - 0
+     - 0
+     - Proved
 
 Cells count every placed instance but fillers and taps, so they include the
 clock tree and the buffers of the layout. Slack is the worst of the register
 and port path groups. The RTL column names the commit whose RTL the unit ran
-on. Units not in the table have not yet been laid out under these budgets.
+on, and the RTL of every unit at that commit is the same as on this revision.
 
 The synthesis step of ``make pnr`` (``make pnr-synth PNR_UNIT=<unit>``) gives
-these sizes and estimated slacks at the slow corner, under the budgets above
-and on the RTL of 76a2fc7. The area includes the macros. The estimate of
+these sizes and estimated slacks at the slow corner, under the budgets above,
+for fj_mem, fj_dwt_level and fj_t2 on the RTL of 24e958c and for the other
+units on that of 76a2fc7. The area includes the macros. The estimate of
 fj_cbuild misses by 10 ps between registers of the quantizer lanes, and that
 of the whole of fj_rate by 51 ps inside the cross product of a hull engine.
 The layouts of fj_cbuild and of one hull engine meet setup on those paths.
@@ -937,10 +956,10 @@ The layouts of fj_cbuild and of one hull engine meet setup on those paths.
      - Area (um²)
      - Estimated slack (ps)
    * - ``fj_mem``
-     - 19,988
+     - 19,968
      - 4,798
      - 2,774
-     - 84
+     - 38
    * - ``fj_ingest``
      - 29,027
      - 7,034
@@ -957,15 +976,15 @@ The layouts of fj_cbuild and of one hull engine meet setup on those paths.
      - 8,115
      - 10
    * - ``fj_dwt_level``
-     - 62,970
-     - 16,798
-     - 48,224
-     - 26
+     - 63,024
+     - 16,801
+     - 48,219
+     - 0
    * - ``fj_t2``
-     - 63,085
-     - 14,794
-     - 24,848
-     - 43
+     - 63,632
+     - 14,829
+     - 24,881
+     - 30
    * - ``fj_t1_coder``
      - 66,337
      - 16,433
@@ -1036,15 +1055,14 @@ keepout.
 Under these budgets every port path at BC is checked for hold against the BC
 tree, and an input that reaches a register needs the spread of the tree, the
 uncertainty and the register's hold time less 25 ps of delay. The hold repair
-after the clock tree therefore inserts many buffers (4,552 in fj_mem, 61,219
-in fj_cbuild), and in every unit but fj_rate_hull, fj_t2 and fj_sched it
-stopped at the resizer's limit of 20% of the cells at that step. The repair
-after the global route then reached its margin everywhere, and the misses
-that remained after the detailed route were all into data or address pins of
-macros, which ask for 50 ps of hold.
+after the clock tree therefore inserts many buffers (4,544 in fj_mem, 61,219
+in fj_cbuild), and in every unit but fj_rate_hull and fj_sched it stopped at
+the resizer's limit of 20% of the cells at that step. The repair after the
+global route then reached its margin everywhere but in fj_dwt_level, and the
+misses that remained after the detailed route were into data or address pins
+of macros, which ask for 50 ps of hold, or, in fj_dwt_level, on an input
+path into a register.
 
-fj_mq_coder, fj_csr, fj_ingest and fj_cbuild keep 10 ps of hold margin in
-the repairs, and fj_dwt_level 15 ps.
 In the layouts of fj_mq_coder and fj_cbuild under the earlier budget, paths
 into macro data pins (``wd_in`` of ``fakeram7_2048x39``, ``wdata_in`` of
 ``fakeregfile_128x64``), which ask for 50 ps of hold, lost 5.2 and 7.6 ps in
@@ -1081,25 +1099,57 @@ the clock tree added 61,219 buffers and the one after the global route
 minutes, where that of the layout under the earlier budget ended without an
 answer.
 
-fj_t2 misses setup at WC after two attempts. The worst path between
-registers runs from ``read_row_q`` of the tag tree's node store through the
-node update into a write data pin of a ``fakeregfile_128x64`` macro. It takes
-about 1,660 ps of logic and ends at -130.3 ps, while synthesis estimated it
-met by 43 ps and the layout under the earlier budget met it by 28.4 ps. The
-worst port path runs from ``rst_n`` to ``mem_rd_ar_addr`` (-61.1 ps). The
-common round-robin arbiter (``fj_rr_arb``) gates ``grant_valid`` with the
-reset, and the one-hot grant selects the address of the winning fetch, so the
-reset reaches the port through about 257 ps of logic, where the budget leaves
-244 ps less the spread of the tree (48 ps). The first attempt, on the default
-tree, ended at -223.2 ps between registers and -221.3 ps on the ports, and
-lost 124 ps of the port path to the spread. The second, which the table
-gives, started from the first's placement with the tree held to 50 ps of
-skew (``PNR_CLOCK_SKEW_fj_t2``). It also misses hold at BC by 0.3 ps into a
-data pin of a ``fakeregfile_32x46`` macro. The register path needs a shorter
-path in the RTL. The port path needs either a registered read request (or a
-grant without the reset gate) in the RTL, or a budget per port against the
-request skid of fj_mem, which takes the address, length and tag into a
-register through one multiplexer.
+fj_mem was laid out again under the budget of fj_t2's read request and
+passes at the first attempt.
+
+fj_t2 passes at its fourth run, on the RTL of 24e958c, which writes the tag
+tree's node store from a register stage one cycle after the node update.
+The first two runs, on the RTL of 76a2fc7 under the half split, missed setup
+at WC. The worst path between registers ran from ``read_row_q`` of the node
+store through the node update into a write data pin of a
+``fakeregfile_128x64`` macro, about 1,660 ps of logic, and the worst port
+path from ``rst_n`` to ``mem_rd_ar_addr``. The common round-robin arbiter
+(``fj_rr_arb``) gates ``grant_valid`` with the reset, and the one-hot grant
+selects the address of the winning fetch, so the reset reached the port
+through about 257 ps of logic where the half split leaves 244 ps less the
+spread of the tree. The first run, on the default tree, ended at -223.2 ps
+between registers and -221.3 ps on the ports. The second started from the
+first's placement with the tree held to 50 ps of skew and ended at -130.3 ps
+between registers, -61.1 ps on the ports and -0.3 ps of hold at BC, into a
+data pin of a ``fakeregfile_32x46`` macro.
+
+The third run, on the same RTL with the budget per port of the read request
+(Port budgets above), passed (93,394 cells, 36.1 ps of setup slack at WC and
+1.8 ps of hold slack at BC, proved). Every path into a register met by
+111.4 ps or more at WC there, the node store's path included, so on that RTL
+its slack moved by more than 240 ps between runs, with their synthesis and
+placement. The fourth run, which the table gives, has the write stage as well.
+Its worst setup path at WC runs from ``rst_n`` to ``frame_decided_ready``
+(71.6 ps), so the read request's outputs meet by more, every path into a
+register meets by 91.2 ps or more, and its worst hold path at BC is a
+register of the chunk output (``u_emit``) that feeds back to itself
+(5.6 ps).
+
+fj_dwt_level misses hold at BC by 0.9 ps after two attempts on its present
+RTL, which took the 9/7 saturation flag mend of 6cad2a5. The first attempt,
+with the hold margin of 15 ps, met setup at both corners and hold at WC. The
+missing path runs from ``in_data[41]`` into ``half_q[41]`` of the vertical
+stage. At BC the virtual clock takes the earliest arrival of the tree as its
+early latency, a clock pin of a ``fakeram_256x128`` macro at 178.7 ps, while
+``half_q`` sees the clock at 202.3 ps, so the input path must also cover
+those 24 ps. Both hold repairs stopped at the resizer's limit (15,816 and
+18,996 buffers), the second with every path at 14.9 ps or more, and the
+detailed route then took at least 15.8 ps from this one. The second attempt,
+on the same placement, kept a margin of 25 ps. Both repairs again stopped at
+the limit (15,818 and 18,985 buffers), the second 8.8 ps short of the margin,
+and the layout missed hold at WC by 6.4 ps (``in_data[48]`` into
+``word_second_q``) and at BC by 24.1 ps into a data pin of a temporal line
+buffer macro. The margin is therefore back at 15 ps. The table gives a run
+of the first attempt's settings, started again from the placement, which
+gave the same figures. ``make pnr`` stops a unit at a failed report check,
+so the proof of that run was made by itself (``make pnr-eq
+PNR_UNIT=fj_dwt_level``), and it passes. Because each repair runs out of
+buffers first, a larger margin alone does not close this unit.
 
 ``make pnr-gate`` runs the netlist of ``make synth`` for the whole block in the
 four-state simulator, with the cell models of the ASAP7 kit (RVT), the

@@ -45,9 +45,9 @@ RTL matches. The throughput target is missed with two frames per channel
 is missed at the top level although the scheduler's own test meets it.
 Synthesis of the whole design meets 575 MHz by 63 ps with the units kept as
 modules, and every unit's wrapper met it with 100 ps to spare in its last
-run. Nine of
-the twelve layout units route clean, meet setup and hold at both corners and
-are proved equal to their RTL, and three miss hold. The whole block's
+run. Eleven of the twelve layout units route clean, meet setup and hold at
+both corners under the port budgets and are proved equal to their RTL, and
+fj_dwt_level misses hold at the fast corner by 0.9 ps. The whole block's
 synthesized netlist passes the short top-level case at gate level.
 [doc/known_issues.rst](doc/known_issues.rst) lists every missing feature,
 failing test and missed target, and which long runs were made on which
@@ -144,25 +144,38 @@ engines of rate control (`fj_rate_hull`) stand for them. One coder of each of
 fj_t1 and fj_mq stands for the six. Slacks are in ps, and each row comes from
 `make pnr PNR_UNITS=<unit>`.
 
-| Unit | Cells | Area (um²) | WC setup | WC hold | BC setup | BC hold | Equivalence | Result |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| fj_mem | 30,446 | 3,667 | 260.8 | 13.9 | 425.0 | 3.8 | proved | pass |
-| fj_ingest | 45,130 | 8,955 | 97.5 | 21.5 | 298.4 | 2.6 | proved | pass |
-| fj_out | 44,363 | 5,718 | 109.9 | 9.9 | 351.1 | 4.5 | proved | pass |
-| fj_rate_hull | 71,975 | 9,375 | 186.2 | 24.2 | 436.5 | 7.2 | proved | pass |
-| fj_t2 | 93,837 | 27,886 | 28.4 | 18.5 | 251.3 | 0.0 | proved | pass |
-| fj_t1_coder | 96,923 | 12,176 | 64.2 | 16.7 | 525.3 | 0.2 | proved | pass |
-| fj_rdest | 131,903 | 17,352 | 219.7 | 17.0 | 373.9 | 2.5 | proved | pass |
-| fj_csr | 144,921 | 20,182 | 135.5 | 28.4 | 340.5 | 2.6 | proved | pass |
-| fj_sched | 207,149 | 27,337 | 45.9 | 25.0 | 306.4 | 2.4 | proved | pass |
-| fj_dwt_level | 98,140 | 52,127 | 33.4 | 21.4 | 271.7 | -28.5 | proved | hold missed |
-| fj_mq_coder | 167,062 | 28,119 | 35.3 | 12.6 | 550.0 | -0.2 | not run | hold missed |
-| fj_cbuild | 296,613 | 139,715 | 147.7 | 46.1 | 391.7 | -2.6 | no answer | hold missed |
+| Unit | RTL | Cells | Area (um²) | WC setup | WC hold | BC setup | BC hold | Equivalence | Result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| fj_mem | 24e958c | 28,841 | 3,547 | 109.4 | 49.8 | 175.0 | 4.8 | proved | pass |
+| fj_out | aee1ebc | 43,041 | 5,675 | 52.2 | 42.2 | 189.1 | 4.1 | proved | pass |
+| fj_ingest | aee1ebc | 44,220 | 8,866 | 60.6 | 50.3 | 144.7 | 0.9 | proved | pass |
+| fj_rate_hull | 76a2fc7 | 71,840 | 9,420 | 149.1 | 55.4 | 379.2 | 5.5 | proved | pass |
+| fj_t1_coder | 76a2fc7 | 92,746 | 12,153 | 262.1 | 41.3 | 557.9 | 3.8 | proved | pass |
+| fj_t2 | 24e958c | 92,759 | 27,712 | 71.6 | 30.2 | 161.4 | 5.6 | proved | pass |
+| fj_dwt_level | 24e958c | 106,276 | 52,662 | 43.2 | 14.9 | 218.9 | -0.9 | proved | hold missed |
+| fj_rdest | 76a2fc7 | 126,571 | 17,010 | 120.5 | 35.6 | 169.5 | 2.9 | proved | pass |
+| fj_csr | 76a2fc7 | 148,066 | 20,426 | 40.3 | 59.9 | 129.8 | 6.1 | proved | pass |
+| fj_mq_coder | 76a2fc7 | 174,086 | 28,612 | 59.3 | 56.5 | 199.2 | 3.9 | proved | pass |
+| fj_sched | aee1ebc | 206,835 | 27,280 | 29.6 | 54.3 | 112.4 | 4.7 | proved | pass |
+| fj_cbuild | 76a2fc7 | 369,624 | 144,335 | 17.9 | 48.2 | 111.7 | 3.3 | proved | pass |
 
-Each layout ran on the RTL of aed436f or earlier, before the frame-context,
-timing and ready changes of fj_sched, fj_t1, fj_mq, fj_rate, fj_out, fj_rdest
-and fj_cbuild in this revision.
+The RTL column names the commit that each layout ran on, and the RTL of
+every unit at that commit is the same as on this revision (24e958c added
+the write stage of fj_t2's tag trees). fj_dwt_level misses hold at BC by
+0.9 ps, on a path from `in_data` into a register, after two attempts with
+hold margins of 15 and 25 ps.
 [doc/verification.rst](doc/verification.rst) gives each run and each miss.
+
+Every port of a unit is timed against a budget on a virtual clock, and the
+budgets of the two sides of each boundary add up to the cycle less the
+uncertainty, so a path between units is met when both of its parts are.
+When every unit passes, the block therefore meets its timing at both
+corners, on three assumptions. The top must match the clock insertion delay
+of every unit at both corners to within the uncertainty, and the units must
+abut with their pins facing, because the budgets leave no time for a wire
+between them. The parts that are not laid out (the rest of fj_dwt and
+fj_rate, and fj_mq's write arbiter) must meet the same budgets, and only the
+whole-design synthesis times them, at the slow corner.
 
 `make pnr-gate` runs the whole block's synthesized netlist from X in the
 four-state simulator. On this revision's netlist `reset_idle` passes with
