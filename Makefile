@@ -531,6 +531,11 @@ PNR_TOP_fj_rate_hull := rtl/rate/fj_rate_hull_pool.sv
 # desc_ready) follow their inputs through logic. Timed on the virtual clock, such a path must
 # outlast the spread of the tree for hold, so the tree is held to a skew of 50 ps.
 PNR_CLOCK_SKEW_fj_dwt_level := 50
+# The virtual clock of the ports spans the whole tree, so every port path pays its spread.
+# fj_t2 and fj_cbuild lost 124 and 92 ps of setup to it on their default trees, so their
+# trees are held to 50 ps as well.
+PNR_CLOCK_SKEW_fj_t2 := 50
+PNR_CLOCK_SKEW_fj_cbuild := 50
 PNR_CLOCK_SKEW = $(PNR_CLOCK_SKEW_$(PNR_UNIT))
 pnr_source = $(or $(PNR_SOURCE_$(1)),rtl/$(patsubst fj_%,%,$(1))/$(1).sv)
 PNR_UNIT_DIR = $(PNR_DIR)/$(PNR_UNIT)
@@ -561,7 +566,8 @@ pnr-synth:
 	$(PYTHON) pnr/flat_top.py --unit $(PNR_UNIT) --file $(call pnr_source,$(PNR_UNIT)) \
 	  --top $(or $(PNR_TOP_$(PNR_UNIT)),rtl/fj_top.sv) $(addprefix --parent ,$(PNR_PARENT_$(PNR_UNIT))) \
 	  $(addprefix --parameter ,$(PNR_PARAMETERS_$(PNR_UNIT))) --interfaces rtl/pkg -o $(PNR_WRAPPER)
-	$(call PNR_SYNTH_CMD,$(PNR_UNIT),$(PNR_UNIT_DIR)/eq/in,$(PNR_WRAPPER)) > $(PNR_UNIT_DIR)/synth.log 2>&1
+	DESIGN_NAME=$(PNR_UNIT)_flat $(call PNR_SYNTH_CMD,$(PNR_UNIT),$(PNR_UNIT_DIR)/eq/in,$(PNR_WRAPPER)) \
+	  > $(PNR_UNIT_DIR)/synth.log 2>&1
 
 # A second call goes on from the last finished step while the netlist and SDC are unchanged
 pnr-layout:

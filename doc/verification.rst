@@ -630,22 +630,146 @@ shipped RTL and its defaults are unchanged.
   frame control, histogram, fill, geometry and reader (about 53,000 cells)
   are not laid out.
 
-The clock is 1,739 ps (575 MHz) with 50 ps of uncertainty. Every input and
-output port has a maximum delay of 520 ps (30% of the cycle) and a minimum of
-40 ps, on a virtual clock that takes the arrival of the unit's own clock tree
-as its latency, so a port is timed as if the neighbouring unit had a tree like
-this one. With one mode, that latency spans both corners (the BC tree's
-earliest arrival to the WC tree's latest), so a port path is checked for hold
-at BC against the WC tree. Units listed in ``PNR_CORNER_MODE_UNITS`` of
-``pnr/config.mk`` (fj_cbuild) are timed instead in a mode for each corner,
-each read from the same SDC, and the virtual clock of each mode follows the
-tree of its own corner (``pnr/corner_modes.tcl``, sourced by every step after
-its SDC, and ``pnr/corner_modes_cts.tcl`` at the clock tree step). Every other
-unit in the table was laid out with the one mode. The reset net has no
-buffers until the resizer builds its tree during placement, so the reset port
-stays untimed through synthesis, the
+The clock is 1,739 ps (575 MHz) with 50 ps of uncertainty. The ports of a
+unit are timed against budgets in ``pnr/fj_unit.sdc``, on a virtual clock. A
+path between two units starts at a register of one, runs through its output
+logic and the other's input logic, and ends at a register of the other, so
+its two parts must fit together in the cycle less the uncertainty, 1,689 ps.
+An output with a maximum delay ``out_max`` leaves the launching unit
+``1689 - out_max`` ps of logic, and an input with ``in_max`` leaves the
+capturing unit ``1689 - in_max`` ps, less the setup time of its register. The
+two parts of a boundary therefore fit when ``out_max + in_max`` is at least
+1,689 ps. We split the cycle in half, so every port has a maximum delay of
+845 ps, whatever drives it and whether or not it is registered. For hold, an
+output guarantees a launching part of at least ``50 - out_min`` ps and an
+input a capturing part of at least ``50 - in_min`` ps plus the hold time of
+its register, so the two minimum delays may add up to at most the
+uncertainty. Every port has a minimum delay of 25 ps.
+
+A few ports depart from the half split, each for the reason in the table. A
+path from an input through logic to an output of the same unit (a ready that
+depends on the data beside it, for example) has nothing left under the half
+split, because both of its ends take half a cycle. Where the input of such a
+path is driven straight from a register in the neighbour, we give the input
+only the clock to output and the wire, and where the output goes to logic
+that needs less than half the cycle, the output gets more. An output that
+the reset reaches through logic has only 244 ps left after the reset's
+600 ps, so fj_t2 keeps more of the cycle for its read request, which passes a
+reset-gated grant, and fj_mem, which registers the request behind one
+multiplexer, takes less. The two budgets of every such boundary still add up
+to 1,689 ps. Where both sides are laid out (``in_data`` and ``ll_data``, or
+``in_ready`` and ``ll_ready``, of two neighbouring levels of fj_dwt, and the
+read request of fj_t2 at fj_mem), the SDC gives both. The three parts of a
+path through a unit still add up to one cycle, because each of its two
+boundaries does.
+
+.. list-table:: Port budgets (``pnr/fj_unit.sdc``)
+   :header-rows: 1
+   :widths: 30 12 12 46
+
+   * - Ports
+     - Maximum delay (ps)
+     - Minimum delay (ps)
+     - Reason
+   * - Every input and output
+     - 845
+     - 25
+     - Half of the cycle less the uncertainty, and half of the uncertainty
+   * - ``rst_n``
+     - 600
+     - 25
+     - The block's own input delay of 520 ps, and 80 ps of wire to the unit
+   * - fj_cbuild ``tile_in_data``
+     - 300
+     - 25
+     - Driven by the output skid register of fj_dwt, and feeds
+       ``tile_in_ready``
+   * - fj_dwt_level ``desc`` and ``desc_valid``
+     - 300
+     - 25
+     - Driven by the level's descriptor queue in fj_dwt, and feed
+       ``in_ready`` and ``desc_ready``
+   * - fj_dwt_level ``in_data``, and ``ll_data`` (output)
+     - 400 and 1,289
+     - 25
+     - The read multiplexer of the upper level's LL FIFO, or the input beat
+       skid of fj_dwt at level 1
+   * - fj_dwt_level ``in_ready`` and ``desc_ready`` (outputs), and
+       ``ll_ready``
+     - 745 and 944
+     - 25
+     - Follow ``desc`` and the reset through the column stage, and their
+       takers (the pop of the descriptor queue and of the LL FIFO, and the
+       beat router of fj_dwt) need less
+   * - fj_rate_hull ``hist_mode``
+     - 400
+     - 25
+     - A decode of the frame state register of fj_rate, wired to all eight
+       engines, and feeds ``walk_done``
+   * - fj_mq_coder ``wr_req_valid`` (output)
+     - 1,389
+     - 25
+     - Leaves a register, so the coder keeps 300 ps for it
+   * - fj_mq_coder ``wr_req_ready``
+     - 745
+     - 25
+     - The round robin of fj_mq's write arbiter over the registered requests
+       of the six coders, which has 445 ps
+   * - fj_t2 ``mem_rd_ar_valid``, ``mem_rd_ar_addr``, ``mem_rd_ar_len`` and
+       ``mem_rd_ar_tag`` (outputs), and the same request of read client 3 at
+       fj_mem (``rd_ar_*``)
+     - 645 and 1,044
+     - 25
+     - fj_t2's fetch arbiter gates its grant with the reset, so the reset's
+       600 ps and about 260 ps of grant and select logic come before the
+       port. fj_mem takes the request through one multiplexer into its
+       request skid register
+
+The virtual clock takes the arrival of the unit's own clock tree as its
+latency, so a port is timed as if the neighbour's registers saw a tree like
+this one. Every unit is timed in a mode for each corner, each read from the
+same SDC, and the virtual clock of each mode follows the tree of its own
+corner (``pnr/corner_modes.tcl``, sourced by every step after its SDC, and
+``pnr/corner_modes_cts.tcl`` at the clock tree step). With one mode, the
+virtual clock takes the latency of the WC tree at BC as well, and a port
+driven from a register then reads short of hold at BC by the spread of the
+two trees. The reset net has no buffers until the resizer builds its tree
+during placement, so the reset port stays untimed through synthesis, the
 floorplan and global placement, and ``pnr/time_reset.tcl`` times it from the
 resizer on.
+
+Every path of the block lies inside one unit or crosses unit boundaries. A
+path inside a unit is timed by that unit's layout. A path that crosses
+boundaries is cut at each port, and every part is timed by a layout against
+the budgets, which add up to the cycle at each boundary. So when every unit
+meets setup and hold at both corners, every path of the block does too,
+provided that three things hold:
+
+* The top matches the clock insertion delay of every unit at both corners,
+  to within the uncertainty, so that neighbours see the same edge.
+* The units abut with their pins facing, because the budgets leave no time
+  for a wire between two ports.
+* The parts that are not laid out meet the same budgets: fj_dwt's intake,
+  bypass and merge, fj_rate's frame control and fj_mq's write arbiter, which
+  drive or take the ports in the table above. Only the synthesis of the
+  whole design (``make synth``) times them, at the slow corner. The deeper
+  levels of fj_dwt are the laid-out module with shorter lines, and the other
+  hull engines of fj_rate are copies of the laid-out one.
+
+Eleven of the twelve units meet setup and hold at both corners. fj_dwt_level
+misses hold at BC by 0.9 ps, so the layouts do not yet show hold at BC for
+the paths through fj_dwt, and the parts named in the last item are timed
+only at the slow corner.
+
+Some units have settings of their own. fj_dwt_level, fj_t2 and fj_cbuild
+hold their trees to 50 ps of skew (``PNR_CLOCK_SKEW_<unit>`` in the
+Makefile). In fj_dwt_level a path from an input through logic to an output
+must outlast the spread of the tree for hold, and fj_t2 and fj_cbuild lost
+124 and 92 ps of setup on their port paths to the spread of their default
+trees. The repairs keep a hold margin of 5 ps (``HOLD_SLACK_MARGIN``), 10 ps
+in fj_mq_coder, fj_cbuild, fj_csr and fj_ingest, and 15 ps in fj_dwt_level
+(``PNR_HOLD_MARGIN_<unit>`` in ``pnr/config.mk``), because the detailed route
+took more than 5 ps of hold from some of their paths, as described below.
 
 A unit passes when every signal net is routed, the router leaves no
 violation, no path group has negative setup or hold slack at either corner,
@@ -661,11 +785,12 @@ or a run out of its time budget fails. Where the RTL leaves a value
 undefined (a read past the end of a memory), the proof lets the netlist take
 any value there.
 
-.. list-table:: Routed units (``make pnr``)
+.. list-table:: Routed units (``make pnr PNR_UNITS=<unit>``)
    :header-rows: 1
-   :widths: 16 10 10 10 10 10 10 8 8 8
+   :widths: 14 8 9 9 8 8 8 8 7 7 14
 
    * - Unit
+     - RTL
      - Cells
      - Area (um²)
      - WC setup (ps)
@@ -675,160 +800,153 @@ any value there.
      - Router violations
      - Unrouted nets
      - Equivalence
-   * - ``fj_out``
-     - 44,363
-     - 5,718
-     - 109.9
-     - 9.9
-     - 351.1
-     - 4.5
-     - 0
-     - 0
-     - Proved
    * - ``fj_mem``
-     - 30,446
-     - 3,667
-     - 260.8
-     - 13.9
-     - 425.0
-     - 3.8
-     - 0
-     - 0
-     - Proved
-   * - ``fj_t1_coder``
-     - 96,923
-     - 12,176
-     - 64.2
-     - 16.7
-     - 525.3
-     - 0.2
-     - 0
-     - 0
-     - Proved
-   * - ``fj_rdest``
-     - 131,903
-     - 17,352
-     - 219.7
-     - 17.0
-     - 373.9
-     - 2.5
-     - 0
-     - 0
-     - Proved
-   * - ``fj_ingest``
-     - 45,130
-     - 8,955
-     - 97.5
-     - 21.5
-     - 298.4
-     - 2.6
-     - 0
-     - 0
-     - Proved
-   * - ``fj_csr``
-     - 144,921
-     - 20,182
-     - 135.5
-     - 28.4
-     - 340.5
-     - 2.6
-     - 0
-     - 0
-     - Proved
-   * - ``fj_t2``
-     - 93,837
-     - 27,886
-     - 28.4
-     - 18.5
-     - 251.3
-     - 0.0
-     - 0
-     - 0
-     - Proved
-   * - ``fj_sched``
-     - 207,149
-     - 27,337
-     - 45.9
-     - 25.0
-     - 306.4
-     - 2.4
+     - 24e958c
+     - 28,841
+     - 3,547
+     - 109.4
+     - 49.8
+     - 175.0
+     - 4.8
      - 0
      - 0
      - Proved
    * - ``fj_rate_hull``
-     - 71,975
-     - 9,375
-     - 186.2
-     - 24.2
-     - 436.5
-     - 7.2
+     - 76a2fc7
+     - 71,840
+     - 9,420
+     - 149.1
+     - 55.4
+     - 379.2
+     - 5.5
      - 0
      - 0
      - Proved
-   * - ``fj_dwt_level``
-     - 98,140
-     - 52,127
-     - 33.4
-     - 21.4
-     - 271.7
-     - -28.5
+   * - ``fj_t1_coder``
+     - 76a2fc7
+     - 92,746
+     - 12,153
+     - 262.1
+     - 41.3
+     - 557.9
+     - 3.8
+     - 0
+     - 0
+     - Proved
+   * - ``fj_rdest``
+     - 76a2fc7
+     - 126,571
+     - 17,010
+     - 120.5
+     - 35.6
+     - 169.5
+     - 2.9
      - 0
      - 0
      - Proved
    * - ``fj_mq_coder``
-     - 167,062
-     - 28,119
-     - 35.3
-     - 12.6
-     - 550.0
-     - -0.2
+     - 76a2fc7
+     - 174,086
+     - 28,612
+     - 59.3
+     - 56.5
+     - 199.2
+     - 3.9
      - 0
      - 0
-     - Not run
+     - Proved
+   * - ``fj_t2``
+     - 24e958c
+     - 92,759
+     - 27,712
+     - 71.6
+     - 30.2
+     - 161.4
+     - 5.6
+     - 0
+     - 0
+     - Proved
    * - ``fj_cbuild``
-     - 296,613
-     - 139,715
-     - 147.7
-     - 46.1
-     - 391.7
-     - -2.6
+     - 76a2fc7
+     - 369,624
+     - 144,335
+     - 17.9
+     - 48.2
+     - 111.7
+     - 3.3
      - 0
      - 0
-     - No proof
+     - Proved
+   * - ``fj_csr``
+     - 76a2fc7
+     - 148,066
+     - 20,426
+     - 40.3
+     - 59.9
+     - 129.8
+     - 6.1
+     - 0
+     - 0
+     - Proved
+   * - ``fj_ingest``
+     - aee1ebc
+     - 44,220
+     - 8,866
+     - 60.6
+     - 50.3
+     - 144.7
+     - 0.9
+     - 0
+     - 0
+     - Proved
+   * - ``fj_out``
+     - aee1ebc
+     - 43,041
+     - 5,675
+     - 52.2
+     - 42.2
+     - 189.1
+     - 4.1
+     - 0
+     - 0
+     - Proved
+   * - ``fj_sched``
+     - aee1ebc
+     - 206,835
+     - 27,280
+     - 29.6
+     - 54.3
+     - 112.4
+     - 4.7
+     - 0
+     - 0
+     - Proved
+   * - ``fj_dwt_level``
+     - 24e958c
+     - 106,276
+     - 52,662
+     - 43.2
+     - 14.9
+     - 218.9
+     - -0.9
+     - 0
+     - 0
+     - Proved
 
 Cells count every placed instance but fillers and taps, so they include the
 clock tree and the buffers of the layout. Slack is the worst of the register
-and port path groups.
-
-fj_dwt_level routes clean but misses hold at the fast corner, so it fails
-``make pnr``. Two of its outputs follow inputs through logic in the column
-stage: ``in_ready`` depends on the ``line_last`` and ``has_data`` fields of
-``in_data``, and ``desc_ready`` on ``desc_valid``. On the ports' virtual clock such
-a path is launched at the earliest arrival of the tree and captured at the
-latest, over both corners, so at BC it needs well over the 80 ps that the two
-port minimum delays give, while setup at WC leaves little room for hold
-buffers. Nine register paths also miss at BC, by up to 7.2 ps, the worst
-of them into address pins of the register-file macros, whose library hold
-time is 50 ps.
-In both runs the hold repair after the clock tree stopped at its limit of
-about 16,400 inserted buffers, and the one after global routing inserted
-about 12,000 more and gave back the repair of two endpoints whose setup it
-would have broken. The first run, with the default tree, ended at
--117.9 ps (BC) and -48.9 ps (WC) on the port group and -8.1 ps between
-registers at BC. The second, with the tree held to 50 ps of skew
-(``PNR_CLOCK_SKEW_fj_dwt_level``), met hold at WC and ended at -28.5 ps on the
-ports and -7.2 ps between registers at BC. The table gives the second run.
-Inside fj_dwt both paths start and end at registers of the unit (the input
-skid buffer and the level's descriptor queue), so they are only this tight
-at the cut. Readies
-that do not depend on the inputs would remove them, and that change to
-``fj_dwt_vert`` was not made.
+and port path groups. The RTL column names the commit whose RTL the unit ran
+on, and the RTL of every unit at that commit is the same as on this revision.
 
 The synthesis step of ``make pnr`` (``make pnr-synth PNR_UNIT=<unit>``) gives
-these sizes and estimated slacks at the slow corner. The area includes the
-macros.
+these sizes and estimated slacks at the slow corner, under the budgets above,
+for fj_mem, fj_dwt_level and fj_t2 on the RTL of 24e958c and for the other
+units on that of 76a2fc7. The area includes the macros. The estimate of
+fj_cbuild misses by 10 ps between registers of the quantizer lanes, and that
+of the whole of fj_rate by 51 ps inside the cross product of a hull engine.
+The layouts of fj_cbuild and of one hull engine meet setup on those paths.
 
-.. list-table:: Unit synthesis for layout (``make pnr-synth``)
+.. list-table:: Unit synthesis for layout (``make pnr-synth PNR_UNIT=<unit>``)
    :header-rows: 1
    :widths: 25 15 15 20 25
 
@@ -838,75 +956,75 @@ macros.
      - Area (um²)
      - Estimated slack (ps)
    * - ``fj_mem``
-     - 20,168
+     - 19,968
      - 4,798
-     - 2,775
-     - 113
-   * - ``fj_ingest``
-     - 29,171
-     - 7,034
-     - 7,561
-     - 15
-   * - ``fj_out``
-     - 30,522
-     - 8,139
-     - 4,526
-     - 1
-   * - ``fj_rate_hull``
-     - 55,128
-     - 11,025
-     - 7,966
-     - 29
-   * - ``fj_dwt_level``
-     - 62,960
-     - 16,798
-     - 48,209
-     - 4
-   * - ``fj_t2``
-     - 63,466
-     - 14,794
-     - 24,869
+     - 2,774
      - 38
+   * - ``fj_ingest``
+     - 29,027
+     - 7,034
+     - 7,551
+     - 4
+   * - ``fj_out``
+     - 30,299
+     - 8,119
+     - 4,522
+     - 0
+   * - ``fj_rate_hull``
+     - 55,823
+     - 11,062
+     - 8,115
+     - 10
+   * - ``fj_dwt_level``
+     - 63,024
+     - 16,801
+     - 48,219
+     - 0
+   * - ``fj_t2``
+     - 63,632
+     - 14,829
+     - 24,881
+     - 30
    * - ``fj_t1_coder``
-     - 69,909
-     - 16,355
-     - 10,036
-     - 5
-   * - ``fj_rdest``
-     - 89,892
-     - 23,920
-     - 13,910
+     - 66,337
+     - 16,433
+     - 9,992
      - 6
+   * - ``fj_rdest``
+     - 89,851
+     - 23,920
+     - 13,940
+     - 0
    * - ``fj_csr``
-     - 103,725
+     - 104,143
      - 26,537
-     - 16,590
-     - 58
+     - 16,619
+     - 14
    * - ``fj_mq_coder``
-     - 123,073
-     - 28,989
-     - 24,172
-     - 26
+     - 124,163
+     - 29,641
+     - 24,325
+     - 33
    * - ``fj_sched``
-     - 154,084
-     - 29,341
-     - 22,739
-     - 23
+     - 158,841
+     - 30,454
+     - 23,360
+     - 45
    * - ``fj_cbuild``
-     - 207,827
+     - 209,333
      - 52,290
-     - 131,233
-     - 2
+     - 131,218
+     - -10
    * - ``fj_dwt``
-     - 394,694
-     - 106,155
-     - 121,358
-     - 2
+     - 392,148
+     - 107,895
+     - 121,516
+     - 1
    * - ``fj_rate``
-     - 493,522
-     - 99,815
-     - 77,154
-     - -22
+     - 543,273
+     - 110,682
+     - 84,587
+     - -51
 
 A unit keeps 100 ps of slack for the spread between synthesis runs. This is
 checked with ``make synth`` and ``SYNTH_MARGIN=100`` on the unit's flat top,
@@ -926,63 +1044,112 @@ of a met run stays small whatever the design could reach. The latest paths
 of these runs were the scan stall, through the add enable of the pass
 statistics, into an upper sum half in fj_t1_coder, and in fj_mq_coder the
 coder buffer's current entry, through its pass's drop flag, to the kept byte
-count. The ``make pnr-synth`` figures of the two coders in the table above
-come from an earlier revision, before the coders' readies and drain outputs
-were registered.
+count.
 
 fj_ingest (12 ``fakeregfile_128x64`` macros) and fj_t2 (56
 ``fakeregfile_128x64`` and 4 ``fakeregfile_32x46``) route clean at the
-default utilization of 45% with the pin keepout described above.
-fj_csr and fj_sched pass at the default settings. fj_sched holds three
-``fakeregfile_128x64`` macros and was laid out with the register-file pin
-keepout of ``pnr/macro_pin_keepout.tcl``, which blocks M5 over the pin edge
-of each such macro until detailed routing ends (``pnr/macro_pin_release.tcl``).
+default utilization of 45% with the pin keepout described above. fj_sched
+holds three ``fakeregfile_128x64`` macros and is laid out with the same
+keepout.
 
-fj_mq_coder routes with no violation and meets setup at both corners, but
-misses hold at BC by 0.2 ps, on a path from a register of its entry buffer
-into a data pin (``wd_in``) of a ``fakeram7_2048x39`` macro, which asks for
-50 ps of hold. The repairs after the clock tree and the global route keep
-5 ps of hold margin (``HOLD_SLACK_MARGIN``), and the detailed route took
-5.2 ps of it. A second run with a margin of 20 ps reached the resizer's limit
-of hold buffers (32,148 added, 9.3% more area) before every path had its
-margin, and ended at -0.4 ps of hold at BC and 3.1 ps at WC. The table gives
-the first run, whose settings are the ones kept, and neither netlist was
-taken to the equivalence proof.
+Under these budgets every port path at BC is checked for hold against the BC
+tree, and an input that reaches a register needs the spread of the tree, the
+uncertainty and the register's hold time less 25 ps of delay. The hold repair
+after the clock tree therefore inserts many buffers (4,544 in fj_mem, 61,219
+in fj_cbuild), and in every unit but fj_rate_hull and fj_sched it stopped at
+the resizer's limit of 20% of the cells at that step. The repair after the
+global route then reached its margin everywhere but in fj_dwt_level, and the
+misses that remained after the detailed route were into data or address pins
+of macros, which ask for 50 ps of hold, or, in fj_dwt_level, on an input
+path into a register.
+
+In the layouts of fj_mq_coder and fj_cbuild under the earlier budget, paths
+into macro data pins (``wd_in`` of ``fakeram7_2048x39``, ``wdata_in`` of
+``fakeregfile_128x64``), which ask for 50 ps of hold, lost 5.2 and 7.6 ps in
+the detailed route from the 5 ps that the repairs had left, and missed hold
+at BC by 0.2 and 2.6 ps. A run of fj_mq_coder with 20 ps had reached the
+resizer's limit of hold buffers before every path had its margin. Under the
+present budgets fj_mq_coder passes at the first attempt with 10 ps.
+
+fj_ingest passes at its second attempt. The first missed hold at BC by
+1.4 ps into a data pin of a ``fakeregfile_128x64`` macro of its rings, from
+``write_data_q`` of the fill. The second started from the first's placement
+with a hold margin of 10 ps (``PNR_HOLD_MARGIN_fj_ingest``). fj_out and
+fj_sched pass at their first attempt.
+
+fj_csr passes at its second attempt. The first missed hold at BC by 4.7 ps
+into a data pin of a ``fakeram7_256x32`` macro of the context store, from
+``ram_wdata_q``. The second started from the first's placement with a hold
+margin of 10 ps (``PNR_HOLD_MARGIN_fj_csr``) and gives the table's row.
 
 fj_cbuild (24 ``fakeram7_2048x39``, 11 ``fakeram_256x128`` and 17
-``fakeregfile_128x64`` macros) was laid out twice. The first run, with one
-mode, routed with no violation and met setup at both corners (302,544 cells,
-88.5 ps at WC and 221.8 ps at BC), but missed hold. The port group missed by
-127.1 ps at BC and 27.4 ps at WC. The worst BC path ran from the skid register
-of ``coef_in_ready`` through one gate to the port. The virtual clock took one
-latency for both corners, the arrival of the WC tree (496 ps), while at BC
-the tree reached that register at 294 ps, so a port driven from a register read short
-of hold at BC by about the difference. The register group missed hold at BC by
-8.9 ps, on a path into a data pin of a ``fakeram7_2048x39`` macro of the slot
-buffers. That netlist was not taken to the equivalence proof.
+``fakeregfile_128x64`` macros) passes at its second attempt. The first, on
+the default tree, missed setup at WC by 52.2 ps from ``rst_n`` to
+``tile_in_ready``, which fj_cbuild_spill gates with the reset. That path
+takes 204 ps of the 244 ps that the budget leaves after the reset's 600 ps,
+and the spread of the virtual clock (92 ps) took the rest. The first attempt
+also missed hold at BC by 8.0 ps into an address pin of a
+``fakeram7_2048x39`` macro of the slot buffers. The second attempt, which the
+table gives, started from the placement of the first (``make pnr
+PNR_UNITS=fj_cbuild`` once the results of the clock tree step and later steps
+had been removed, which leaves the netlist and SDC unchanged) with the tree
+held to 50 ps of skew (``PNR_CLOCK_SKEW_fj_cbuild``). Its hold repair after
+the clock tree added 61,219 buffers and the one after the global route
+29,898. The equivalence proof of the routed netlist passes in about four
+minutes, where that of the layout under the earlier budget ended without an
+answer.
 
-The second run, which the table gives, times the ports in a mode for each
-corner. After the clock tree the WC mode's virtual clock takes 452 to 568 ps
-and the BC mode's 280 to 355 ps. It was started from the placement of the
-first run (``make pnr-layout pnr-check pnr-eq PNR_UNIT=fj_cbuild``, once the
-results of the clock tree step and later steps had been removed), because before the tree both modes
-and the one mode give the ports the same zero latency, so the floorplan and
-placement are the same under both settings. The synthesis netlist and SDC are
-those of the first run. The port group now meets hold with 65.8 ps at WC and
-27.5 ps at BC. The unit still fails ``pnr-check``, because the register group
-misses hold at BC by 2.6 ps, on a path from ``r_data_q`` of the readback fetch
-into a data pin (``wdata_in``) of a ``fakeregfile_128x64`` macro, which asks
-for 50 ps of hold. The repair after the global route ended with every
-path at its 5 ps margin (the worst into the same macro), and after the
-detailed route this path reads 7.6 ps less, as in fj_mq_coder. The hold
-repair after the clock tree again reached the resizer's limit of hold
-buffers (52,144). The equivalence proof of the routed netlist ended without
-an answer after about 13 minutes, which fails. It found no partner for 3,518
-registers and asked for the reset to be named. The resizer rebuilt 740 cones
-of logic after the clock tree, one of them through the reset gate of a
-register, and such changes make registers harder to pair. A trial of the
-proof outside ``make pnr``, with the reset named and held low for two cycles,
-ran out of a 20-minute budget without an answer.
+fj_mem was laid out again under the budget of fj_t2's read request and
+passes at the first attempt.
+
+fj_t2 passes at its fourth run, on the RTL of 24e958c, which writes the tag
+tree's node store from a register stage one cycle after the node update.
+The first two runs, on the RTL of 76a2fc7 under the half split, missed setup
+at WC. The worst path between registers ran from ``read_row_q`` of the node
+store through the node update into a write data pin of a
+``fakeregfile_128x64`` macro, about 1,660 ps of logic, and the worst port
+path from ``rst_n`` to ``mem_rd_ar_addr``. The common round-robin arbiter
+(``fj_rr_arb``) gates ``grant_valid`` with the reset, and the one-hot grant
+selects the address of the winning fetch, so the reset reached the port
+through about 257 ps of logic where the half split leaves 244 ps less the
+spread of the tree. The first run, on the default tree, ended at -223.2 ps
+between registers and -221.3 ps on the ports. The second started from the
+first's placement with the tree held to 50 ps of skew and ended at -130.3 ps
+between registers, -61.1 ps on the ports and -0.3 ps of hold at BC, into a
+data pin of a ``fakeregfile_32x46`` macro.
+
+The third run, on the same RTL with the budget per port of the read request
+(Port budgets above), passed (93,394 cells, 36.1 ps of setup slack at WC and
+1.8 ps of hold slack at BC, proved). Every path into a register met by
+111.4 ps or more at WC there, the node store's path included, so on that RTL
+its slack moved by more than 240 ps between runs, with their synthesis and
+placement. The fourth run, which the table gives, has the write stage as well.
+Its worst setup path at WC runs from ``rst_n`` to ``frame_decided_ready``
+(71.6 ps), so the read request's outputs meet by more, every path into a
+register meets by 91.2 ps or more, and its worst hold path at BC is a
+register of the chunk output (``u_emit``) that feeds back to itself
+(5.6 ps).
+
+fj_dwt_level misses hold at BC by 0.9 ps after two attempts on its present
+RTL, which took the 9/7 saturation flag mend of 6cad2a5. The first attempt,
+with the hold margin of 15 ps, met setup at both corners and hold at WC. The
+missing path runs from ``in_data[41]`` into ``half_q[41]`` of the vertical
+stage. At BC the virtual clock takes the earliest arrival of the tree as its
+early latency, a clock pin of a ``fakeram_256x128`` macro at 178.7 ps, while
+``half_q`` sees the clock at 202.3 ps, so the input path must also cover
+those 24 ps. Both hold repairs stopped at the resizer's limit (15,816 and
+18,996 buffers), the second with every path at 14.9 ps or more, and the
+detailed route then took at least 15.8 ps from this one. The second attempt,
+on the same placement, kept a margin of 25 ps. Both repairs again stopped at
+the limit (15,818 and 18,985 buffers), the second 8.8 ps short of the margin,
+and the layout missed hold at WC by 6.4 ps (``in_data[48]`` into
+``word_second_q``) and at BC by 24.1 ps into a data pin of a temporal line
+buffer macro. The margin is therefore back at 15 ps. The table gives a run
+of the first attempt's settings, started again from the placement, which
+gave the same figures. ``make pnr`` stops a unit at a failed report check,
+so the proof of that run was made by itself (``make pnr-eq
+PNR_UNIT=fj_dwt_level``), and it passes. Because each repair runs out of
+buffers first, a larger margin alone does not close this unit.
 
 ``make pnr-gate`` runs the netlist of ``make synth`` for the whole block in the
 four-state simulator, with the cell models of the ASAP7 kit (RVT), the

@@ -26,19 +26,26 @@ export POST_DETAIL_ROUTE_TCL = $(PNR_HOME)/macro_pin_release.tcl
 
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY_LB_ADDON ?= 0.15
-export HOLD_SLACK_MARGIN ?= 5
+
+# Hold margin of the repairs (ps), 5 unless the unit has its own. The detailed route took
+# 5.2 ps (fj_mq_coder), 7.6 ps (fj_cbuild), about 10 ps (fj_csr), 7 ps (fj_ingest) and 12 ps
+# (fj_dwt_level) of hold from paths into macro data pins that the repairs had left at 5 ps.
+# fj_dwt_level stays at 15 ps, because with 25 ps both of its repairs ran out of buffers.
+PNR_HOLD_MARGIN_fj_mq_coder = 10
+PNR_HOLD_MARGIN_fj_cbuild = 10
+PNR_HOLD_MARGIN_fj_csr = 10
+PNR_HOLD_MARGIN_fj_ingest = 10
+PNR_HOLD_MARGIN_fj_dwt_level = 15
+export HOLD_SLACK_MARGIN ?= $(or $(PNR_HOLD_MARGIN_$(PNR_UNIT)),5)
 
 # The reset port is timed from the resizer on
 export PRE_RESIZE_TCL = $(PNR_HOME)/time_reset.tcl
 export PRE_DETAIL_PLACE_TCL = $(PNR_HOME)/time_reset.tcl
 export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(PNR_HOME)/time_reset.tcl
-export PRE_CTS_TCL = $(PNR_HOME)/time_reset.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_HOME)/report.tcl
 
-# Units whose ports are timed in a mode for each corner, so that each corner's virtual
-# clock follows that corner's own tree
-PNR_CORNER_MODE_UNITS = fj_cbuild
-ifneq ($(filter $(PNR_UNIT),$(PNR_CORNER_MODE_UNITS)),)
+# Ports in a mode for each corner, so that each corner's virtual clock follows that corner's
+# own tree. With one mode the fast corner is timed against the slow tree, and the port hold
+# budget means nothing there.
 export LAYER_PARASITICS_FILE = $(PNR_HOME)/corner_modes.tcl
 export PRE_CTS_TCL = $(PNR_HOME)/corner_modes_cts.tcl
-endif
