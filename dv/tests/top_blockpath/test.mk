@@ -11,7 +11,7 @@ top_blockpath_TOP        := fj_top
 top_blockpath_F          := dv/tests/top_blockpath/tb.f
 top_blockpath_CPP        := $(TOP_BLOCKPATH_CPP)
 top_blockpath_SEEDS      := 1 2
-top_blockpath_CYCLES     := 40000000
+top_blockpath_CYCLES     := 1100000
 top_blockpath_ARGS       := +frames=dv/tests/cases/frames
 top_blockpath_SIMULATORS := verilator
 top_blockpath_OUTSIDE_CI := 1

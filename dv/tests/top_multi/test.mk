@@ -25,7 +25,7 @@ multi_mixed_F          := dv/tests/top/tb.f
 multi_mixed_CPP        := $(TOP_MULTI_CPP)
 multi_mixed_BUILD_AS   := multi_short
 multi_mixed_SEEDS      := 1 2
-multi_mixed_CYCLES     := 20000000
+multi_mixed_CYCLES     := 690000
 multi_mixed_ARGS       := $(TOP_MULTI_ARGS)
 multi_mixed_SIMULATORS := verilator
 multi_mixed_OUTSIDE_CI := 1
@@ -38,7 +38,7 @@ multi_parts_F          := dv/tests/top/tb.f
 multi_parts_CPP        := $(TOP_MULTI_CPP)
 multi_parts_BUILD_AS   := multi_short
 multi_parts_SEEDS      := 1
-multi_parts_CYCLES     := 4000000
+multi_parts_CYCLES     := 250000
 multi_parts_ARGS       := $(TOP_MULTI_ARGS)
 multi_parts_SIMULATORS := verilator
 multi_parts_OUTSIDE_CI := 1
@@ -51,7 +51,7 @@ multi_features_F          := dv/tests/top/tb.f
 multi_features_CPP        := $(TOP_MULTI_CPP)
 multi_features_BUILD_AS   := multi_short
 multi_features_SEEDS      := 1
-multi_features_CYCLES     := 20000000
+multi_features_CYCLES     := 750000
 multi_features_ARGS       := $(TOP_MULTI_ARGS)
 multi_features_SIMULATORS := verilator
 multi_features_OUTSIDE_CI := 1
@@ -63,7 +63,7 @@ multi_drops_F          := dv/tests/top/tb.f
 multi_drops_CPP        := $(TOP_MULTI_CPP)
 multi_drops_BUILD_AS   := multi_short
 multi_drops_SEEDS      := 1
-multi_drops_CYCLES     := 20000000
+multi_drops_CYCLES     := 620000
 multi_drops_ARGS       := $(TOP_MULTI_ARGS)
 multi_drops_SIMULATORS := verilator
 multi_drops_OUTSIDE_CI := 1
@@ -76,7 +76,7 @@ multi_isolation_F          := dv/tests/top/tb.f
 multi_isolation_CPP        := $(TOP_MULTI_CPP)
 multi_isolation_BUILD_AS   := multi_short
 multi_isolation_SEEDS      := 1
-multi_isolation_CYCLES     := 20000000
+multi_isolation_CYCLES     := 600000
 multi_isolation_ARGS       := $(TOP_MULTI_ARGS)
 multi_isolation_SIMULATORS := verilator
 multi_isolation_OUTSIDE_CI := 1
@@ -101,7 +101,7 @@ multi_throughput_F          := dv/tests/top/tb.f
 multi_throughput_CPP        := $(TOP_MULTI_CPP)
 multi_throughput_BUILD_AS   := multi_short
 multi_throughput_SEEDS      := 1
-multi_throughput_CYCLES     := 20000000
+multi_throughput_CYCLES     := 290000
 multi_throughput_ARGS       := $(TOP_MULTI_ARGS)
 multi_throughput_SIMULATORS := verilator
 multi_throughput_OUTSIDE_CI := 1
@@ -112,28 +112,28 @@ codestream_selftest_CPP := dv/tests/top_multi/codestream_selftest.cpp dv/gen/ffd
 codestream_selftest_SEEDS := 1 2 3
 
 # A 96x64 frame of one-sample blocks (6,144 blocks in one tile) against the model; prints its cycles
-# beside its watchdog limit. The cycle limit is about 2.5 times what the frame takes.
+# beside its watchdog limit. The cycle limit is about twice what the frame takes.
 TESTS += multi_sample_blocks
 multi_sample_blocks_TOP        := fj_top
 multi_sample_blocks_F          := dv/tests/top/tb.f
 multi_sample_blocks_CPP        := $(TOP_MULTI_CPP)
 multi_sample_blocks_BUILD_AS   := multi_short
 multi_sample_blocks_SEEDS      := 1
-multi_sample_blocks_CYCLES     := 2000000
+multi_sample_blocks_CYCLES     := 1500000
 multi_sample_blocks_ARGS       := $(TOP_MULTI_ARGS)
 multi_sample_blocks_SIMULATORS := verilator
 multi_sample_blocks_OUTSIDE_CI := 1
 
 # Frames of 4x4 blocks on four channels, 5/3 and 9/7, some cut into jobs of one plane, with every
 # write response 400 cycles late, so that many blocks are fetched between one block's last fetch
-# and its done report. The cycle limit is about 2.7 times what a seed takes.
+# and its done report. The cycle limit is about twice what a seed takes.
 TESTS += multi_small_blocks
 multi_small_blocks_TOP        := fj_top
 multi_small_blocks_F          := dv/tests/top/tb.f
 multi_small_blocks_CPP        := $(TOP_MULTI_CPP)
 multi_small_blocks_BUILD_AS   := multi_short
 multi_small_blocks_SEEDS      := 1 2
-multi_small_blocks_CYCLES     := 500000
+multi_small_blocks_CYCLES     := 380000
 multi_small_blocks_ARGS       := $(TOP_MULTI_ARGS)
 multi_small_blocks_SIMULATORS := verilator
 multi_small_blocks_OUTSIDE_CI := 1
