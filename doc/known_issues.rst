@@ -37,33 +37,32 @@ Failing tests
        with every codestream byte-equal with the model (see the throughput
        target below).
    * - ``perf_fairness`` seed 1 (outside CI)
-     - Fails on its two fairness checks only. On this revision's RTL a
-       weight-1 channel is 8.61% off its weight share of coder engine cycles
-       in the worst 256-block window (limit 5%), and 18 of 1,979,928 engine
+     - Fails on its two fairness checks only. On the RTL of aee1ebc a
+       weight-1 channel is 8.63% off its weight share of coder engine cycles
+       in the worst 256-block window (limit 5%), and 16 of 1,987,336 engine
        cycles fell while a coder's engines held two jobs, which its monitor
        cannot give to a channel. Every codestream is byte-equal with the
        model. See the fairness target below.
    * - ``multi_fairness`` seed 1 (outside CI)
-     - Fails on its fairness check only. On this revision's RTL a weight-1
-       channel gets 14.7% more than its weight share of coded beats in the
-       worst 256-block window (limit 5%), and all 68 codestreams are
-       byte-equal with the model and decoded exactly by ffmpeg.
+     - Fails on its fairness check only. On the RTL of aee1ebc a weight-1
+       channel gets 12.9% more than its weight share of coded beats in the
+       worst of 2,826 windows of 256 blocks (limit 5%), and all 68
+       codestreams are byte-equal with the model and decoded exactly by
+       ffmpeg.
    * - ``top_lossy_targets`` seeds 1, 5, 6, 7 and 8, ``top_lossy_figures``
        seeds 4, 6 and 8 (outside CI)
-     - Both check each frame rather than the mean. On this revision's RTL
+     - Both check each frame rather than the mean. On the RTL of aee1ebc
        ``top_lossy_targets`` seeds 2, 3 and 4 pass, and seeds 1, 5, 6, 7 and
        8 fail only on the fill at 10:1 of their own frame (96.42, 96.92,
        96.88, 95.45 and 96.86%), the figures that the model gives, with every
        codestream byte-equal with the model. The mean over the eight frames
        is 97.09%. The model puts the PSNR of ``top_lossy_figures`` seeds 4, 6
        and 8 more than 0.5 dB below the optimum on one frame each
-       (testsrc_512x288_gray8 1.11 dB at 10:1, zoneplate_512x288_gray12
-       0.61 dB at 20:1, colorspectrum_256x160 0.51 dB at 4:1).
-       On this revision's RTL ``top_lossy_figures`` seeds 5 and 7 pass, and
-       seeds 4, 6 and 8 fail only on those frames (1.110 dB at 10:1, 0.614
-       dB at 20:1 and 0.512 dB at 4:1), with every codestream byte-equal with
-       the model. Seeds 1, 2 and 3 take about an hour of CPU each and were not
-       run on this revision.
+       (testsrc_512x288_gray8 1.110 dB at 10:1, zoneplate_512x288_gray12
+       0.614 dB at 20:1, colorspectrum_256x160_yuv422_8 0.512 dB at 4:1). On
+       the RTL of aee1ebc ``top_lossy_figures`` seeds 1, 2, 3, 5 and 7 pass,
+       and seeds 4, 6 and 8 fail only on those frames, with every codestream
+       byte-equal with the model.
 
 Targets and checks not met or not run
 -------------------------------------
@@ -80,11 +79,11 @@ Targets and checks not met or not run
        perlin_128x96_rgb8 (8-bit) and flatdev_128x96_rgb12 (12-bit) as 9/7
        frames with ICT, five levels, 64x64 blocks and 10:1 budgets, every
        codestream checked against the model, the block reaches 1.654 input
-       samples per cycle from the first push to the last completion on this
-       revision's RTL (``make test-full TESTS=perf_lossy4``). Read-back waits for a slot 45.3% of the run. The
-       front end limits it: ingest and the transform are busy 82.9% of the
-       run at two samples a cycle, admission holds a tile waiting for ingest
-       72.5% of it, and the front end has no tile for 13.9% of it at the
+       samples per cycle from the first push to the last completion on the
+       RTL of aee1ebc (``make test-full TESTS=perf_lossy4``). Read-back waits
+       for a slot 45.3% of the run. The front end limits it: ingest and the
+       transform are busy 82.9% of the run at two samples a cycle, admission
+       holds a tile waiting for ingest 72.5% of it, and the front end has no tile for 13.9% of it at the
        start and the end, while the coders and back end drain the last
        frames. The coders (all six busy 7.2%, all idle 34.4%), DRAM (49.6%
        read and 25.4% write beats) and the back end (rate control busy 8.2%,
@@ -95,12 +94,12 @@ Targets and checks not met or not run
    * - fairness target at the top level
      - Missed (second attempt). With eight backlogged channels weighted
        1:1:2:2:4:4:8:8, a common cap of 2 and a job cap of 2500, the worst
-       256-block window gives a weight-1 channel 8.61% more than its weight
-       share of coder engine cycles on this revision's RTL (``make test-full
-       TESTS=perf_fairness``, 871 windows). Over the whole run the weight-8
-       channels get 26.39 and 26.29% against 26.67%, and by the scheduler's
-       estimated work the worst window is 3.85% off. Read-back still waits
-       for a slot 91.0% of the run: a block's jobs run one after another from
+       256-block window gives a weight-1 channel 8.63% more than its weight
+       share of coder engine cycles on the RTL of aee1ebc (``make test-full
+       TESTS=perf_fairness``, 869 windows). Over the whole run the weight-8
+       channels get 26.29 and 26.30% against 26.67%, and by the scheduler's
+       estimated work the worst window is 5.93% off. Read-back still waits
+       for a slot 91.3% of the run: a block's jobs run one after another from
        its slot, so with four slots per channel the weight-8 channels cannot
        always keep a job ready, and dispatch gives their share to others. The scheduler's
        own test meets the target (``sched_fairness``, 2.53% worst).
@@ -125,13 +124,13 @@ Targets and checks not met or not run
    * - coefficient accuracy
      - Met: every 9/7 coefficient within 1 LSB of double-precision lifting
        at the top level on one frame of each kind (``top_lossy_targets`` seed
-       1, earlier revision), and within 1.01 LSB at every level in
+       1, RTL of aee1ebc), and within 1.01 LSB at every level in
        ``dwt_unit``.
    * - isolation target
-     - Met on 5/3 and 9/7 frames (a418b1c, one seed). Beside a pure-noise
-       channel the other channels' mean latency changes by +1.0% (5/3) and
-       +2.7% (9/7), and beside a held-full ring by -0.6% and +6.4% (limit
-       +10%), with identical codestreams (``make test-full
+     - Met on 5/3 and 9/7 frames (RTL of aee1ebc, one seed). Beside a
+       pure-noise channel the other channels' mean latency changes by +1.1%
+       (5/3) and +1.9% (9/7), and beside a held-full ring by -0.9% and -0.3%
+       (limit +10%), with identical codestreams (``make test-full
        TESTS=multi_isolation``). The target names no baseline. The test
        compares both with a run in which the same channel codes two flat
        frames of the noise frames' size (flatdev_128x96_rgb12 against
@@ -215,7 +214,7 @@ Runs outside CI
    * - four-state runs from a random start (``make test-long``)
      - Verilator draws a random start state on every seed in CI.
    * - long whole-block runs (``make test-full``)
-     - Verilator runs fj_top at about 600 cycles per CPU second, so the
+     - Verilator runs fj_top at about 2,000 cycles per CPU second, so the
        frame sets and corner cases of ``top_lossless``, ``top_corners``,
        ``top_trim``, ``top_blockpath``, ``top_lossy``, ``top_lossy_targets``,
        ``top_lossy_figures``, ``top_lossy_tiles``, the ``multi_*`` tests and
@@ -223,20 +222,18 @@ Runs outside CI
        ``top_lossy_short``, ``multi_short``, ``top_blockpath_small``,
        ``reset_idle`` and the model tests.
    * - long runs made on this revision
-     - On this revision's RTL: ``top_lossy_targets`` seeds 1 to 8 (as
-       above), ``top_lossy_tiles``, ``top_lossy`` seeds 2 to 6,
-       ``top_blockpath`` seed 2 and ``multi_mixed``, which passed, and
-       ``top_lossy_figures`` seeds 4 to 8 (as above). On aed436f,
-       with the same rate control before its retiming: ``top_lossless``
-       seeds 1 to 6 passed. With the 9/7 runs added, ``multi_isolation``
-       passed on aed436f's RTL. ``perf_lossy4``, ``perf_fairness`` and
-       ``multi_fairness`` ran on this revision's RTL and fail on their
-       targets only (as above). ``multi_small_blocks`` ran on an earlier
-       revision, and ``multi_sample_blocks`` on 6d790af. Not run on this
-       revision: ``top_lossy_figures`` seeds 1, 2 and 3, ``top_lossless``,
-       ``top_corners``, ``top_trim``, ``multi_drops``, ``multi_parts``,
-       ``multi_features``, ``perf_lossless4``, ``perf_lossless1``,
-       ``perf_lossy1`` and the other seeds of ``top_blockpath``.
+     - Every long test ran on the RTL of aee1ebc (``make test-full
+       TESTS=<test>``, in Verilator, 5.4 CPU hours in all): every seed of
+       ``top_lossless``, ``top_lossy``, ``top_corners``, ``top_trim``,
+       ``top_blockpath``, ``top_lossy_targets``, ``top_lossy_figures``,
+       ``multi_mixed`` and ``multi_small_blocks``, and the one seed of
+       ``top_lossy_tiles``, the other ``multi_*`` tests and the ``perf_*``
+       tests. All of them passed except the target misses of
+       ``perf_lossy4``, ``perf_fairness``, ``multi_fairness``,
+       ``top_lossy_targets`` and ``top_lossy_figures`` listed above, and no
+       run showed a byte mismatch, hang or assertion. Each test's cycle limit
+       is about twice its longest seed in these runs (Verification, Runs
+       outside CI). RTL changes after aee1ebc have not had these runs.
    * - measurement runs
      - Throughput and fairness tests run on one seed, in Verilator only. The
        activity monitor of ``dv/tests/perf`` has its own fj_top build and

@@ -335,10 +335,10 @@ fails once no frame has completed for 150,000 cycles plus 400 for each
 code-block of the frames in flight. Rate control and the packet builder spend
 a fixed time on a block, whatever its size, so the block term matters for
 small precincts. A 96 x 64 frame of one-sample blocks has 6,144 blocks and
-takes 782,834 cycles, about 127 a block (``make test-full
-TESTS=multi_sample_blocks``), and the 4 x 4 blocks of ``multi_small_blocks``
-take about 160 a block on four channels, so the block term allows two and a
-half to three times that.
+takes 737,522 cycles from push to completion on the RTL of aee1ebc, about 120
+a block (``make test-full TESTS=multi_sample_blocks``), and the 4 x 4 blocks
+of ``multi_small_blocks`` take about 160 a block on four channels, so the
+block term allows two and a half to three times that.
 
 Runs in CI
 ----------
@@ -574,9 +574,134 @@ not complete yet.
        per second.
    * - The long whole-block runs (tests registered with ``_OUTSIDE_CI``)
      - ``make test-full``
-     - Verilator runs fj_top at about 600 cycles per CPU second, so the full
-       frame set, the corner cases and the trimming sweep take hours. CI runs
-       ``top_short`` and the reduced top-level cases.
+     - Verilator runs fj_top at about 2,000 cycles per CPU second, so the
+       full frame set, the corner cases and the trimming sweep take about 5.4
+       CPU hours. CI runs ``top_short`` and the reduced top-level cases.
+
+The cycle limit of each long run is about twice the cycles of its longest
+seed, from one run of every seed on the RTL of aee1ebc (``make test-full
+TESTS=<test>``), in 5.4 CPU hours in all. The CPU seconds are those of the
+longest seed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 16 20 20 16
+
+   * - Test
+     - Seeds
+     - Longest seed
+     - Limit
+     - CPU seconds
+   * - ``top_lossless``
+     - 1 to 6
+     - 386,016
+     - 780,000
+     - 219
+   * - ``top_lossy``
+     - 1 to 6
+     - 519,449
+     - 1,100,000
+     - 259
+   * - ``top_corners``
+     - 1, 2
+     - 364,330
+     - 730,000
+     - 179
+   * - ``top_trim``
+     - 1, 2
+     - 260,283
+     - 530,000
+     - 133
+   * - ``top_blockpath``
+     - 1, 2
+     - 504,747
+     - 1,100,000
+     - 249
+   * - ``top_lossy_targets``
+     - 1 to 8
+     - 781,599
+     - 1,600,000
+     - 394
+   * - ``top_lossy_figures``
+     - 1 to 8
+     - 4,607,023
+     - 9,300,000
+     - 2,256
+   * - ``top_lossy_tiles``
+     - 1
+     - 154,599
+     - 310,000
+     - 81
+   * - ``multi_mixed``
+     - 1, 2
+     - 342,453
+     - 690,000
+     - 174
+   * - ``multi_parts``
+     - 1
+     - 121,445
+     - 250,000
+     - 63
+   * - ``multi_features``
+     - 1
+     - 372,390
+     - 750,000
+     - 192
+   * - ``multi_drops``
+     - 1
+     - 307,837
+     - 620,000
+     - 159
+   * - ``multi_isolation``
+     - 1
+     - 299,069
+     - 600,000
+     - 174
+   * - ``multi_fairness``
+     - 1
+     - 633,136
+     - 1,300,000
+     - 375
+   * - ``multi_throughput``
+     - 1
+     - 142,313
+     - 290,000
+     - 72
+   * - ``multi_sample_blocks``
+     - 1
+     - 738,565
+     - 1,500,000
+     - 362
+   * - ``multi_small_blocks``
+     - 1, 2
+     - 185,641
+     - 380,000
+     - 92
+   * - ``perf_lossless4``
+     - 1
+     - 181,263
+     - 370,000
+     - 97
+   * - ``perf_lossless1``
+     - 1
+     - 89,945
+     - 180,000
+     - 46
+   * - ``perf_lossy4``
+     - 1
+     - 178,799
+     - 360,000
+     - 101
+   * - ``perf_lossy1``
+     - 1
+     - 91,769
+     - 190,000
+     - 49
+   * - ``perf_fairness``
+     - 1
+     - 633,136
+     - 1,300,000
+     - 362
 
 Layout and gate level
 ---------------------

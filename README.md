@@ -91,21 +91,21 @@ with `make test-full`.
 | Block coder, top three planes and 10:1 pass mix | 95.5% and 98.5% of the bound | `make test TESTS=coder_throughput` |
 | Start of a coder's next job after the last coefficient | 2.9 cycles on average, 10 at most (bound 16) | `make test TESTS=coder_gap` |
 | Dispatch shares, weights 1:1:2:2:4:4:8:8, every 256-block window | worst 2.53% off (target 5%) | `make test TESTS=sched_fairness` |
-| Coder engine cycles at the top level, same weights, every 256-block window | worst 8.61% off (target 5%) | `make test-full TESTS=perf_fairness` |
+| Coder engine cycles at the top level, same weights, every 256-block window | worst 8.63% off (target 5%) | `make test-full TESTS=perf_fairness` |
 | Rate decision, three components, 400-cycle latency | 183 to 197 cycles per block over the three reads of a trimmed frame | `make test TESTS=rate_unit` |
 | Packet builder | 11.9 to 12.0 bytes per cycle, 67 header cycles per 64x64 block | `make test TESTS=t2_unit` |
 | Output stage | 16.0 bytes per cycle | `make test TESTS=out_unit` |
 | ffmpeg against the model's reconstruction, 55 model codestreams of 9/7 frames | within 0.026 dB | `make test TESTS=top_lossy_model` |
 | Whole block, four 9/7 channels, five levels, 10:1, common slot cap 2, each channel coding the two test frames perlin_128x96_rgb8 (8-bit) and flatdev_128x96_rgb12 (12-bit), first push to last completion | 1.654 input samples per cycle, target 1.75 | `make test-full TESTS=perf_lossy4` |
 | Read-back waiting for a slot in the same run | 45.3% of the run | `make test-full TESTS=perf_lossy4` |
-| Whole block, one 5/3 channel | 1.231 input samples per cycle | `make test-full TESTS=perf_lossless1` |
+| Whole block, one 5/3 channel | 1.232 input samples per cycle | `make test-full TESTS=perf_lossless1` |
 | Fill at 10:1 after the threshold settles, small test frames (model) | 97.09% on average (target 97%) | `make test TESTS=top_lossy_model RUN_ARGS=+figures=1` |
 | Fill at 10:1, 352x288 and 512x288 test frames (model) | 98.81% on average | `make test TESTS=top_lossy_model RUN_ARGS=+figures=large` |
 | Fill at 10:1, the 29 frames of the whole test set that have more to code than their budget (model) | 97.34% on average | `make test TESTS=top_lossy_model RUN_ARGS=+figures=all` |
 | Fill at 10:1 after the threshold settles, the eight small test frames of the figures (RTL, byte-equal with the model) | 97.09% on average, 95.45 to 98.86% per frame | `make test-full TESTS=top_lossy_targets` |
 | Noise tile beside a flat tile at 10:1, RTL byte-equal with the model | 98.57% fill | `make test-full TESTS=top_lossy_tiles` |
 | PSNR below the post-compression optimum at 4:1, 10:1 and 20:1, large test frames | 0.07, 0.18 and 0.11 dB on average (target 0.5) | `make test TESTS=top_lossy_model RUN_ARGS=+figures=large` |
-| Other channels' latency beside a pure-noise channel and a held-full ring, against the run in which that channel codes flat frames of the same size into a free ring | 5/3 frames +1.0% and -0.6%, 9/7 frames +2.7% and +6.4% (limit +10%) | `make test-full TESTS=multi_isolation` |
+| Other channels' latency beside a pure-noise channel and a held-full ring, against the run in which that channel codes flat frames of the same size into a free ring | 5/3 frames +1.1% and -0.9%, 9/7 frames +1.9% and -0.3% (limit +10%) | `make test-full TESTS=multi_isolation` |
 | Whole design at the slow corner, 575 MHz | +63 ps worst slack, 2,516,697 cells, 653,522 registers, 580,455 um² | `make synth` |
 
 The fill and quality figures come from the model, whose codestreams the RTL
