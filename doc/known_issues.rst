@@ -138,10 +138,10 @@ Targets and checks not met or not run
        same frames in all three runs.
    * - timing
      - Met in synthesis. ``make synth`` of the whole design on the RTL of
-       6cad2a5, with the units kept as modules, meets 575 MHz at the slow
-       corner by 50 ps (2,520,488 cells, 653,691 registers), with the latest
-       path in fj_sched's admission, through the coded-cursor add into
-       ``coded_cursor_q``. Every unit wrapper met the clock
+       24e958c, with the units kept as modules, meets 575 MHz at the slow
+       corner by 47 ps (2,511,870 cells, 653,723 registers), with the latest
+       path in a vertical 9/7 lifting step of fj_dwt's first level. Every
+       unit wrapper met the clock
        with 100 ps to spare (``SYNTH_MARGIN=100``) in its last run: fj_rate,
        fj_sched, fj_mem, fj_t1_coder and fj_mq_coder on this revision's
        timing changes (6, 6, 8, 4 and 1 ps beyond the margin) but before the

@@ -710,7 +710,7 @@ Layout and gate level
 ---------------------
 
 ``make pnr`` takes the block to a routed layout on ASAP7 one unit at a time,
-because the whole block (2,520,488 cells after ``make synth``) is far beyond
+because the whole block (2,511,870 cells after ``make synth``) is far beyond
 what one run of the layout flow can take. The units are fj_csr, fj_mem,
 fj_sched, fj_ingest, fj_cbuild, fj_rdest, fj_t2 and fj_out, one coder of each
 of fj_t1 and fj_mq (``fj_t1_coder`` and ``fj_mq_coder``), which stand for
@@ -1294,26 +1294,26 @@ as modules, so that its log counts cells by unit. The slack that counts is
 the estimate of the layout (wires, clock tree and port buffers) against the
 1,739 ps clock with its 50 ps of uncertainty. Once the clock is met the run
 works for area, so a met slack stays small whatever the margin of the
-design. On the RTL of 6cad2a5 the run took 12 CPU minutes (about 6 minutes
-on three threads, 8.2 GB at its peak) and gives these figures.
+design. On the RTL of 24e958c the run took 9 CPU minutes on four threads,
+with 8.4 GB at its peak, and gives these figures.
 
-.. list-table:: Whole-block synthesis (``make synth``, RTL of 6cad2a5)
+.. list-table:: Whole-block synthesis (``make synth``, RTL of 24e958c)
    :header-rows: 1
    :widths: 35 65
 
    * - Figure
      - Value
    * - Estimated worst slack
-     - 50 ps, met
+     - 47 ps, met
    * - Latest path
-     - fj_sched admission, from ``tile_coded_q`` through the coded-cursor
-       add into ``coded_cursor_q``
+     - fj_dwt level 1, vertical 9/7 lane 3, from ``low_carry_q`` to
+       ``result[21]`` of a lifting step
    * - Cells
-     - 2,520,488
+     - 2,511,870
    * - Registers
-     - 653,691
+     - 653,723
    * - Area (um²), macros included
-     - 580,715
+     - 580,211
    * - RAM macros
      - 237, with 5,557,504 bits
 
@@ -1322,7 +1322,7 @@ after reset in either of them. The short case of ``top_short`` gives the same
 frames at the same cycles as the test's four-state RTL build run on the same
 seed and arguments.
 
-.. list-table:: Gate-level runs (``make pnr-gate``, netlist of 6cad2a5)
+.. list-table:: Gate-level runs (``make pnr-gate``, netlist of 24e958c)
    :header-rows: 1
    :widths: 18 10 12 60
 
@@ -1341,7 +1341,7 @@ seed and arguments.
        cycle 18,270 and the frame after the reset (231 bytes) at cycle
        39,698, each byte for byte against the model and decoded by ffmpeg
 
-The whole ``make pnr-gate`` took about 10 minutes of wall time, most of it in
+The whole ``make pnr-gate`` took about 6 minutes of wall time, most of it in
 the tests' own four-state builds, which it makes first when they are missing.
 The gate-level run of ``top_short`` took about 2 minutes with the netlist read
 in, and ``reset_idle`` 14 seconds.

@@ -43,9 +43,8 @@ The rate and quality targets are met on the means in the model, which the
 RTL matches. The throughput target is missed with two frames per channel
 (1.654 samples per cycle, limited by the front end), and the fairness target
 is missed at the top level although the scheduler's own test meets it.
-Synthesis of the whole design meets 575 MHz by 63 ps with the units kept as
-modules, and every unit's wrapper met it with 100 ps to spare in its last
-run. Eleven of the twelve layout units route clean, meet setup and hold at
+Synthesis of the whole design meets 575 MHz by 47 ps with the units kept as
+modules. Eleven of the twelve layout units route clean, meet setup and hold at
 both corners under the port budgets and are proved equal to their RTL, and
 fj_dwt_level misses hold at the fast corner by 0.9 ps. The whole block's
 synthesized netlist passes the short top-level case at gate level.
@@ -106,7 +105,7 @@ with `make test-full`.
 | Noise tile beside a flat tile at 10:1, RTL byte-equal with the model | 98.57% fill | `make test-full TESTS=top_lossy_tiles` |
 | PSNR below the post-compression optimum at 4:1, 10:1 and 20:1, large test frames | 0.07, 0.18 and 0.11 dB on average (target 0.5) | `make test TESTS=top_lossy_model RUN_ARGS=+figures=large` |
 | Other channels' latency beside a pure-noise channel and a held-full ring, against the run in which that channel codes flat frames of the same size into a free ring | 5/3 frames +1.1% and -0.9%, 9/7 frames +1.9% and -0.3% (limit +10%) | `make test-full TESTS=multi_isolation` |
-| Whole design at the slow corner, 575 MHz | +63 ps worst slack, 2,516,697 cells, 653,522 registers, 580,455 um² | `make synth` |
+| Whole design at the slow corner, 575 MHz | +47 ps worst slack, 2,511,870 cells, 653,723 registers, 580,211 um² | `make synth` |
 
 The fill and quality figures come from the model, whose codestreams the RTL
 matched in every top-level run. [doc/known_issues.rst](doc/known_issues.rst)
@@ -119,20 +118,20 @@ kept as modules (cells include the macros).
 
 | Unit | Cells | Registers | Macros | Macro bits |
 | --- | --- | --- | --- | --- |
-| fj_csr | 92,278 | 26,465 | 4 | 32,768 |
-| fj_mem | 17,996 | 4,734 | 0 | 0 |
-| fj_ingest | 24,393 | 6,297 | 12 | 98,304 |
-| fj_dwt | 370,963 | 105,645 | 70 | 1,447,424 |
-| fj_cbuild | 176,055 | 51,807 | 52 | 2,416,640 |
-| fj_sched | 146,386 | 30,295 | 3 | 24,576 |
-| fj_rdest | 72,906 | 23,804 | 0 | 0 |
-| fj_t1 | 380,380 | 98,271 | 0 | 0 |
-| fj_mq | 643,046 | 176,188 | 12 | 958,464 |
-| fj_rate | 510,306 | 107,216 | 24 | 114,688 |
-| fj_t2 | 56,281 | 14,757 | 60 | 464,640 |
-| fj_out | 25,637 | 8,043 | 0 | 0 |
-| top glue | 70 | 0 | 0 | 0 |
-| total | 2,516,697 | 653,522 | 237 | 5,557,504 |
+| fj_csr | 92,120 | 26,465 | 4 | 32,768 |
+| fj_mem | 17,671 | 4,734 | 0 | 0 |
+| fj_ingest | 24,566 | 6,285 | 12 | 98,304 |
+| fj_dwt | 369,872 | 105,660 | 70 | 1,447,424 |
+| fj_cbuild | 176,320 | 51,807 | 52 | 2,416,640 |
+| fj_sched | 147,251 | 30,457 | 3 | 24,576 |
+| fj_rdest | 72,312 | 23,804 | 0 | 0 |
+| fj_t1 | 379,965 | 98,271 | 0 | 0 |
+| fj_mq | 641,628 | 176,188 | 12 | 958,464 |
+| fj_rate | 507,855 | 107,217 | 24 | 114,688 |
+| fj_t2 | 56,418 | 14,792 | 60 | 464,640 |
+| fj_out | 25,816 | 8,043 | 0 | 0 |
+| top glue | 76 | 0 | 0 | 0 |
+| total | 2,511,870 | 653,723 | 237 | 5,557,504 |
 
 ### Place and route
 
@@ -180,7 +179,7 @@ whole-design synthesis times them, at the slow corner.
 `make pnr-gate` runs the whole block's synthesized netlist from X in the
 four-state simulator. On this revision's netlist `reset_idle` passes with
 every control output known after reset, and `top_short` runs its short case
-(39,406 cycles, a refused frame, a 5/3 frame byte-equal with the model, a
+(39,822 cycles, a refused frame, a 5/3 frame byte-equal with the model, a
 reset with a frame in flight and the frame again) and passes.
 
 ## Building and testing
