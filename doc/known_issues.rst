@@ -188,10 +188,11 @@ Targets and checks not met or not run
        a small size only (two channels, two coders, one-unit jobs, 6-bit
        virtual time), and ring reservations by a bounded check of depth 20.
    * - CI run time
-     - Met, with little room. ``.ci/run`` took 27.4 minutes on eight cores
-       (e8b9f0c) and 85 minutes on two on an earlier revision (bbc90d5),
-       which is above the 75 minutes that doc/verification.rst keeps as the
-       aim. The two-core time was not measured on the final revision.
+     - Met. ``.ci/run`` took 37.7 minutes on two cores (e34ae94, other work
+       on the rest of the machine). An earlier revision (bbc90d5) took 85
+       minutes on two cores under a machine load of 30 to 50, so a slow
+       machine leaves little room below 100 minutes. The run was not
+       repeated on eight cores.
    * - mutants
      - Every row is killed except M011 and M033, which are waived as
        equivalent (the two waivers the table allows). M037 left the table

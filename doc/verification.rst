@@ -371,18 +371,17 @@ is then raised to about twice the new need.
 
 CI must finish within 100 minutes on two cores, and is held to about 75 so
 that new tests find room, which is about 150 CPU minutes over all steps as
-``.ci/run`` prints them. The run of ``.ci/run`` from a clean clone of bbc90d5
-on two cores (``taskset -c 0,1``, empty HOME, a cold compiler cache, with the
-rest of the machine under a load of 30 to 50) took 85 minutes and 153 CPU
-minutes over its steps, every step passing. The test step took 62 minutes and
-114 CPU minutes. Of these, the Verilator models with coverage take 48 (fj_top
-alone 17, the two coder models 10), the test C++ 6, the four-state builds 5,
-and the runs 54 (the fj_top cases 12 in both simulators, the three seeds of
-each of ``rate_unit``, ``t2_unit``, ``dwt_unit`` and ``coder_unit`` about 5
-each, ``frontend_throughput`` 3). The mutants took 17 minutes and 32 CPU
-minutes, formal 3.6 and lint 1.5. CI is therefore past its 75-minute aim, so a
-new CI test must bring its own room. It may add at most one CPU minute of runs
-with coverage over all its seeds and must run on an existing build, and any
+``.ci/run`` prints them. The run of ``.ci/run`` from a clean clone of e34ae94
+on two cores (``taskset -c 0,1``, empty HOME, a cold compiler cache, with up
+to four other jobs on the rest of the machine) took 37.7 minutes and 74 CPU
+minutes over its steps, every step passing. The test step took 28.5 minutes
+and 57 CPU minutes (118 runs), the mutants 8.1 minutes and 16 CPU minutes,
+formal 0.5 minutes and lint 0.6. Most of the test step goes into compiling
+the Verilator models with coverage and into the Verilator runs. An earlier
+run of bbc90d5 on two cores, with the rest of the machine under a load of 30
+to 50, took 85 minutes and 153 CPU minutes, so the time depends heavily on
+the machine, and a new CI test must bring its own room. It may add at most
+one CPU minute of runs with coverage over all its seeds and must run on an existing build, and any
 larger test or new model build goes in only where an equal cost leaves CI (a
 shorter case, fewer seeds of a covered test, ``-O0`` for a model whose runs
 are short) or runs under ``make test-full``.

@@ -215,14 +215,12 @@ line `N passed, N failed` over the steps. A step listed as `make:<step>` in
 every failure line it prints matches the entry's check.
 CI aims at half an hour on eight cores and must finish within 100 minutes on
 two. `.ci/run` from a clean clone with an empty HOME and a cold compiler cache
-took 27.4 minutes and 157 CPU minutes on eight cores (e8b9f0c, with other
-runs on the machine for its first 20 minutes): lint 1.4 minutes, test 19.5
-minutes and 118 CPU minutes (115 passed), coverage-report and cover-points 5
-seconds each (99.0% of lines, 97.6% of branches, every plan cover point hit),
-elab 4 seconds, formal 1.2 minutes and mutants 5.1 minutes and 34 CPU minutes
-(40 killed, M011 and M033 waived as equivalent). On two cores (`taskset -c
-0,1`) it took 85 minutes and 153 CPU minutes on bbc90d5, before the scheduler,
-rate and timing changes, which add about 4 CPU minutes. Most of the CPU time
+took 37.7 minutes and 74 CPU minutes on two cores (`taskset -c 0,1`, e34ae94,
+with other work on the rest of the machine): lint 0.6 minutes, test 28.5
+minutes and 57 CPU minutes (118 passed), coverage-report and cover-points
+a few seconds each (99.0% of lines, 97.6% of branches, every plan cover point
+hit), elab 2 seconds, formal 0.5 minutes and mutants 8.1 minutes and 16 CPU
+minutes (39 killed, M011 and M033 waived as equivalent). Most of the CPU time
 goes into compiling the Verilator models and into the Verilator runs, and
 doc/verification.rst gives the budget a new CI test must keep to.
 
