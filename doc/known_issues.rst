@@ -165,16 +165,13 @@ Targets and checks not met or not run
        kbit. The coder buffers (958 against 590 kbit) and fj_t2's tables are
        over their lines (doc/architecture.rst, On-chip memory).
    * - place and route (``make pnr``)
-     - Eleven of the twelve layout units pass under the port budgets: fj_mem,
-       fj_out, fj_ingest, fj_rate_hull, fj_t1_coder, fj_t2, fj_rdest, fj_csr,
-       fj_mq_coder, fj_sched and fj_cbuild route with no violation and no
-       unrouted net, meet setup and hold at WC and BC and are proved equal
-       to their RTL. fj_dwt_level misses hold at BC by 0.9 ps after two
-       attempts (best run 43.2 ps of setup slack at WC, 14.9 ps of hold at
-       WC, 218.9 ps of setup at BC, proved), on an input path from
-       ``in_data`` into a register of the vertical stage. Both of its hold
-       repairs stop at the resizer's limit of buffers, and a margin of 25 ps
-       made it worse (-24.1 ps at BC). fj_dwt and fj_rate are laid out as
+     - All twelve layout units pass under the port budgets: fj_mem, fj_out,
+       fj_ingest, fj_rate_hull, fj_t1_coder, fj_t2, fj_dwt_level, fj_rdest,
+       fj_csr, fj_mq_coder, fj_sched and fj_cbuild route with no violation
+       and no unrouted net, meet setup and hold at WC and BC and are proved
+       equal to their RTL. fj_dwt_level meets hold at BC by only 0.6 ps,
+       with a further hold repair of its own (``pnr/hold_repair.tcl``).
+       fj_dwt and fj_rate are laid out as
        parts (the first level of the cascade and one of eight hull engines),
        and their other parts and fj_mq's write arbiter are timed only by
        the whole-design synthesis at the slow corner. Every layout ran on

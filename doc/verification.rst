@@ -881,10 +881,8 @@ provided that three things hold:
   levels of fj_dwt are the laid-out module with shorter lines, and the other
   hull engines of fj_rate are copies of the laid-out one.
 
-Eleven of the twelve units meet setup and hold at both corners. fj_dwt_level
-misses hold at BC by 0.9 ps, so the layouts do not yet show hold at BC for
-the paths through fj_dwt, and the parts named in the last item are timed
-only at the slow corner.
+All twelve units meet setup and hold at both corners. The parts named in
+the last item are timed only at the slow corner.
 
 Some units have settings of their own. fj_dwt_level, fj_t2 and fj_cbuild
 hold their trees to 50 ps of skew (``PNR_CLOCK_SKEW_<unit>`` in the
@@ -1048,12 +1046,12 @@ any value there.
      - Proved
    * - ``fj_dwt_level``
      - 24e958c
-     - 106,276
-     - 52,662
-     - 43.2
-     - 14.9
-     - 218.9
-     - -0.9
+     - 109,722
+     - 53,078
+     - 42.6
+     - 16.7
+     - 208.5
+     - 0.6
      - 0
      - 0
      - Proved
@@ -1186,7 +1184,8 @@ the resizer's limit of 20% of the cells at that step. The repair after the
 global route then reached its margin everywhere but in fj_dwt_level, and the
 misses that remained after the detailed route were into data or address pins
 of macros, which ask for 50 ps of hold, or, in fj_dwt_level, on an input
-path into a register.
+path into a register. fj_dwt_level therefore repeats both repairs with a
+larger allowance, as described below.
 
 In the layouts of fj_mq_coder and fj_cbuild under the earlier budget, paths
 into macro data pins (``wd_in`` of ``fakeram7_2048x39``, ``wdata_in`` of
@@ -1255,8 +1254,8 @@ register meets by 91.2 ps or more, and its worst hold path at BC is a
 register of the chunk output (``u_emit``) that feeds back to itself
 (5.6 ps).
 
-fj_dwt_level misses hold at BC by 0.9 ps after two attempts on its present
-RTL, which took the 9/7 saturation flag mend of 6cad2a5. The first attempt,
+fj_dwt_level took three attempts on its present RTL, which took the 9/7
+saturation flag mend of 6cad2a5. The first attempt,
 with the hold margin of 15 ps, met setup at both corners and hold at WC. The
 missing path runs from ``in_data[41]`` into ``half_q[41]`` of the vertical
 stage. At BC the virtual clock takes the earliest arrival of the tree as its
@@ -1273,8 +1272,19 @@ buffer macro. The margin is therefore back at 15 ps. The table gives a run
 of the first attempt's settings, started again from the placement, which
 gave the same figures. ``make pnr`` stops a unit at a failed report check,
 so the proof of that run was made by itself (``make pnr-eq
-PNR_UNIT=fj_dwt_level``), and it passes. Because each repair runs out of
-buffers first, a larger margin alone does not close this unit.
+PNR_UNIT=fj_dwt_level``), and it passed. Because each repair ran out of
+buffers first, a larger margin alone did not close this unit.
+
+The third attempt, which the table now gives, keeps the flow's repairs at
+15 ps and repeats each of them, after the clock tree and after the global
+route, with an allowance of 40% of the cells in buffers and a margin of
+20 ps (``pnr/hold_repair.tcl``, for fj_dwt_level only). It started from the
+same placement. After the clock tree the flow's repair again stopped at its
+limit (15,816 buffers), and the repeated repair added 18,373 and reached its
+margin. After the global route the flow's repair added 3,511 buffers and the
+repeated one 525, both within their limits. The layout routes clean, meets
+setup by 42.6 ps at WC and 208.5 ps at BC and hold by 16.7 ps at WC and
+0.6 ps at BC, and is proved equal to its RTL by ``make pnr``.
 
 ``make pnr-gate`` runs the netlist of ``make synth`` for the whole block in the
 four-state simulator, with the cell models of the ASAP7 kit (RVT), the

@@ -38,6 +38,14 @@ PNR_HOLD_MARGIN_fj_ingest = 10
 PNR_HOLD_MARGIN_fj_dwt_level = 15
 export HOLD_SLACK_MARGIN ?= $(or $(PNR_HOLD_MARGIN_$(PNR_UNIT)),5)
 
+# fj_dwt_level's repairs stop at the resizer's buffer limit, so it repeats them with a larger
+# allowance and 20 ps of margin after the clock tree and after global route
+PNR_HOLD_REPAIR_fj_dwt_level = $(PNR_HOME)/hold_repair.tcl
+export PNR_HOLD_REPAIR_MARGIN ?= 20
+export PNR_HOLD_REPAIR_BUFFERS ?= 40
+export POST_CTS_TCL = $(PNR_HOLD_REPAIR_$(PNR_UNIT))
+export POST_GLOBAL_ROUTE_TCL = $(PNR_HOLD_REPAIR_$(PNR_UNIT))
+
 # The reset port is timed from the resizer on
 export PRE_RESIZE_TCL = $(PNR_HOME)/time_reset.tcl
 export PRE_DETAIL_PLACE_TCL = $(PNR_HOME)/time_reset.tcl

@@ -45,9 +45,8 @@ RTL matches. The throughput target is missed with two frames per channel
 is missed at the top level although the scheduler's own test meets it.
 Synthesis of the whole design meets 575 MHz by 63 ps with the units kept as
 modules, and every unit's wrapper met it with 100 ps to spare in its last
-run. Eleven of the twelve layout units route clean, meet setup and hold at
-both corners under the port budgets and are proved equal to their RTL, and
-fj_dwt_level misses hold at the fast corner by 0.9 ps. The whole block's
+run. All twelve layout units route clean, meet setup and hold at both corners
+under the port budgets and are proved equal to their RTL. The whole block's
 synthesized netlist passes the short top-level case at gate level.
 [doc/known_issues.rst](doc/known_issues.rst) lists every missing feature,
 failing test and missed target, and which long runs were made on which
@@ -152,7 +151,7 @@ fj_t1 and fj_mq stands for the six. Slacks are in ps, and each row comes from
 | fj_rate_hull | 76a2fc7 | 71,840 | 9,420 | 149.1 | 55.4 | 379.2 | 5.5 | proved | pass |
 | fj_t1_coder | 76a2fc7 | 92,746 | 12,153 | 262.1 | 41.3 | 557.9 | 3.8 | proved | pass |
 | fj_t2 | 24e958c | 92,759 | 27,712 | 71.6 | 30.2 | 161.4 | 5.6 | proved | pass |
-| fj_dwt_level | 24e958c | 106,276 | 52,662 | 43.2 | 14.9 | 218.9 | -0.9 | proved | hold missed |
+| fj_dwt_level | 24e958c | 109,722 | 53,078 | 42.6 | 16.7 | 208.5 | 0.6 | proved | pass |
 | fj_rdest | 76a2fc7 | 126,571 | 17,010 | 120.5 | 35.6 | 169.5 | 2.9 | proved | pass |
 | fj_csr | 76a2fc7 | 148,066 | 20,426 | 40.3 | 59.9 | 129.8 | 6.1 | proved | pass |
 | fj_mq_coder | 76a2fc7 | 174,086 | 28,612 | 59.3 | 56.5 | 199.2 | 3.9 | proved | pass |
@@ -161,9 +160,8 @@ fj_t1 and fj_mq stands for the six. Slacks are in ps, and each row comes from
 
 The RTL column names the commit that each layout ran on, and the RTL of
 every unit at that commit is the same as on this revision (24e958c added
-the write stage of fj_t2's tag trees). fj_dwt_level misses hold at BC by
-0.9 ps, on a path from `in_data` into a register, after two attempts with
-hold margins of 15 and 25 ps.
+the write stage of fj_t2's tag trees). fj_dwt_level meets hold at BC by
+0.6 ps with a further hold repair of its own.
 [doc/verification.rst](doc/verification.rst) gives each run and each miss.
 
 Every port of a unit is timed against a budget on a virtual clock, and the
