@@ -46,8 +46,7 @@ is missed at the top level although the scheduler's own test meets it.
 Synthesis of the whole design meets 575 MHz by 47 ps with the units kept as
 modules. All twelve layout units route clean, meet setup and hold at both
 corners under the port budgets and are proved equal to their RTL. The whole
-block's
-synthesized netlist passes the short top-level case at gate level.
+block's synthesized netlist passes the short top-level case at gate level.
 [doc/known_issues.rst](doc/known_issues.rst) lists every missing feature,
 failing test and missed target, and which long runs were made on which
 build.
